@@ -1,0 +1,72 @@
+# pundit-calc: lint, test and elab. Test fragments live in tests/*/test.mk and add their
+# targets to TESTS; every check prints PASS or FAIL lines that .ci/run counts.
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+BUILD := build
+TOP := pundit_calc
+WIDTHS := 3 12 16
+RTL_FILES := $(shell grep -v -e '^\s*\#' -e '^\s*$$' rtl/files.f)
+CHECKER_FILES := $(sort $(wildcard tests/checkers/*.sv))
+SV_FILES := $(sort $(wildcard rtl/*.sv tests/*/*.sv))
+LINT_WAIVERS := lint/verilator_waivers.vlt
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
+# Test builds: assertions on, random initial state; never -march=native.
+VERILATOR_TEST_FLAGS := --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
+  -Wno-fatal -Irtl -CFLAGS "-O1 -std=c++17" -MAKEFLAGS -s
+# Run-time flags for random initial state; each test adds +verilator+seed+N.
+VERILATOR_RUN_FLAGS := +verilator+rand+reset+2
+
+TESTS :=
+-include $(sort $(wildcard tests/*/test.mk))
+
+.PHONY: all lint lint-verilator lint-slang lint-format test elab clean $(TESTS)
+
+all: lint test elab
+
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	@for w in $(WIDTHS); do \
+	  $(VERILATOR) --lint-only -Wall -Irtl $(LINT_WAIVERS) --top-module $(TOP) -GDIGITS=$$w \
+	    $(RTL_FILES) $(CHECKER_FILES) \
+	    && echo "PASS lint-verilator DIGITS=$$w" \
+	    || { echo "FAIL lint-verilator DIGITS=$$w"; exit 1; }; \
+	done
+
+lint-slang:
+	@for w in $(WIDTHS); do \
+	  out=$$($(SLANG) --top $(TOP) -G DIGITS=$$w $(RTL_FILES) $(CHECKER_FILES) 2>&1) \
+	    || { echo "$$out"; echo "FAIL lint-slang DIGITS=$$w"; exit 1; }; \
+	  if grep -q 'warning:' <<<"$$out"; then \
+	    echo "$$out"; echo "FAIL lint-slang DIGITS=$$w (warnings)"; exit 1; fi; \
+	  echo "PASS lint-slang DIGITS=$$w"; \
+	done
+
+lint-format:
+	@bad=0; for f in $(SV_FILES); do \
+	  $(VERIBLE_FORMAT) --verify "$$f" >/dev/null 2>&1 || { echo "not formatted: $$f"; bad=1; }; \
+	done; \
+	if [ $$bad -eq 0 ]; then echo "PASS lint-format"; else echo "FAIL lint-format"; exit 1; fi
+
+test: $(TESTS)
+
+# Yosys elaboration: no latch, combinational loop, undriven or multiply driven net.
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for w in $(WIDTHS); do \
+	  $(YOSYS) -q -l $(BUILD)/elab/elab_$$w.log -p "read_slang --top $(TOP) -G DIGITS=$$w \
+	    $(RTL_FILES); hierarchy -check -top $(TOP); proc; flatten; opt_clean; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert" \
+	    >/dev/null 2>&1 \
+	    && echo "PASS elab DIGITS=$$w" \
+	    || { tail -20 $(BUILD)/elab/elab_$$w.log; echo "FAIL elab DIGITS=$$w"; exit 1; }; \
+	done
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,96 @@
+Host interface
+==============
+
+Wishbone B4 classic slave, 32-bit data, byte addresses within a 4 KiB window
+(``wb_adr_i[11:2]`` is the word address).
+
+Address map
+-----------
+
+=============== =================================== =========================================
+byte address    what                                access
+=============== =================================== =========================================
+0x000 - 0x3FC   program store, word n = instruction read/write only while halted; writes
+                n                                   must select all four bytes
+0x400 - 0x43C   register file: R\ *n* low word at   read any time; write only while halted;
+                0x400 + 8n (digits 7..0), high word byte selects honoured
+                at 0x404 + 8n (digits 15..8)
+0x440 - 0x47C   reserved                            ERR
+0x800           control/status word (CSR)           always
+anything else   unmapped                            ERR
+=============== =================================== =========================================
+
+Within a register word digit *k* sits in bits 4k+3..4k. Digits at or above DIGITS read as
+0 and writes to them are dropped. The host may write any nibble, a non-BCD one included;
+the sequencer faults (INVALID) when an instruction reads it.
+
+Transfer timing
+---------------
+
+A strobe is accepted at the first clock edge at which ``wb_cyc_i & wb_stb_i`` is high and
+no response is pending. ACK or ERR is registered and high for exactly one clock after that
+edge (one wait state); the transfer's effect (a write, a command) happens at the accepting
+edge. A strobe still high after its response is the next transfer, so block cycles run at
+one transfer per two clocks. Program-store reads are the one exception: the RAM returns
+data the clock after the address, and ``wb_dat_o`` comes from a flop, so they answer one
+clock later (two wait states).
+
+::
+
+   clk          _|‾|_|‾|_|‾|_|‾|_|‾|_
+   wb_stb_i     __|‾‾‾‾‾‾‾‾‾‾‾|_____     two back-to-back transfers
+   wb_adr_i       < A0  >< A1  >
+   wb_ack_o     ______|‾‾|__|‾‾|____
+                    E1    E3            accepting edges
+
+ERR rules
+---------
+
+ERR answers, with no side effect (no write, no command, no W1C):
+
+* any access to a reserved or unmapped address;
+* a program-store write while the sequencer runs;
+* a program-store read while the sequencer runs (the one-port RAM is fetching);
+* a program-store write whose byte selects are not all set;
+* a register-file write while the sequencer runs.
+
+"Runs" means RUNNING is set in the clock the strobe is accepted. CSR reads and writes and
+register-file reads are always answered with ACK. ERR reads return 0 on ``wb_dat_o``.
+
+CSR (0x800)
+-----------
+
+===== ============ ====== =================================================================
+bits  name         access meaning
+===== ============ ====== =================================================================
+7:0   PC / ENTRY   R / W  read: the address of the next instruction to execute (after a
+                          fault or trap, the faulting instruction); write: entry address,
+                          used only with START
+8     START        W      run from ENTRY; clears DONE..STOPPED and empties the return stack
+9     CONTINUE     W      run from PC
+10    STEP         W      execute one instruction at PC, then halt
+11    STOP         W      halt at the next instruction boundary (sets STOPPED)
+12    RUNNING      R      the sequencer is running
+13    IRQ_EN       R/W    irq_o enable
+15:14 -            R      0
+16    DONE         R/W1C  a HALT instruction completed
+17    INVALID      R/W1C  a non-BCD operand or immediate was found
+18    DIV_ZERO     R/W1C  a TRAP was taken
+19    BAD_OPCODE   R/W1C  undefined encoding, or return-stack overflow/underflow
+20    STOPPED      R/W1C  STOP halted the sequencer
+21    KEY_OVERRUN  R/W1C  a key was accepted while the previous one was still unread
+23:22 -            R      0
+24    C            R      committed carry flag
+25    Z            R      committed zero flag
+26    N            R      committed negative flag
+27    KEY_AVAIL    R      the key register holds an unread key
+31:28 KEY_CODE     R      the key register's code
+===== ============ ====== =================================================================
+
+Commands and IRQ_EN sit in byte 1 and act only when ``wb_sel_i[1]`` is set; the W1C bits
+sit in byte 2 and act only when ``wb_sel_i[2]`` is set; START takes ENTRY from data bits
+7..0 whatever ``wb_sel_i[0]``. START, CONTINUE and STEP act only while halted, with
+priority START, then STEP, then CONTINUE; STOP acts only while running. A START in the same
+write as a W1C clear does both. ``irq_o`` is a flop: it is high from the clock after
+RUNNING falls while IRQ_EN is set, and low from the clock after RUNNING rises or IRQ_EN is
+cleared.

@@ -1,0 +1,2 @@
+// Verilator lint waivers for pundit-calc; each entry states its reason.
+`verilator_config

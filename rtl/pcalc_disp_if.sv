@@ -1,0 +1,12 @@
+// pcalc_disp_if: display register write from the execute unit (DSPS/DSPD); codes[3:0] is
+// digit 0, the rightmost.
+interface pcalc_disp_if;
+  logic        we;
+  logic [15:0] codes;
+
+  modport exec(output we, output codes);
+
+  modport display(input we, input codes);
+
+  modport monitor(input we, input codes);
+endinterface
