@@ -1,4 +1,4 @@
-# pundit-calc: lint, test and elab. Test fragments live in tests/*/test.mk and add their
+# pundit-calc: lint, test and elab. Fragments in tests/*/test.mk and flow/*.mk add their
 # targets to TESTS; every check prints PASS or FAIL lines that .ci/run counts.
 SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
@@ -23,7 +23,7 @@ VERILATOR_TEST_FLAGS := --cc --exe --build -j 4 --assert --x-assign unique --x-i
 VERILATOR_RUN_FLAGS := +verilator+rand+reset+2
 
 TESTS :=
--include $(sort $(wildcard tests/*/test.mk))
+-include $(sort $(wildcard tests/*/test.mk flow/*.mk))
 
 .PHONY: all lint lint-verilator lint-slang lint-format test elab clean $(TESTS)
 
