@@ -29,9 +29,9 @@ a_bad_o, b_bad_o    out   a_i / b_i holds a nibble over 9 (within the D digits)
 op          result_o
 =========== ===========================================================================
 ALU_ADD     a + b mod 10^D
-ALU_SUB     |a - b|
+ALU_SUB     abs(a - b)
 ALU_ADDX    {x,a} + b: low D digits (x_o the top digit)
-ALU_SUBX    |{x,a} - b|: low D digits (x_o the top digit)
+ALU_SUBX    abs({x,a} - b): low D digits (x_o the top digit)
 ALU_NINES   9c(b)
 ALU_TENS    10c(b) mod 10^D
 ALU_PASS    b

@@ -21,6 +21,8 @@ as "the listings".
    pipeline
    alu
    scan
+   core
+   physical
    verification
 
 Block diagram
@@ -42,12 +44,12 @@ Block diagram
 Parameters
 ----------
 
-========== ======= ===================== ===============================================
-name       default legal range           meaning
-========== ======= ===================== ===============================================
-DIGITS     12      3 .. 16               BCD digits per register and per ALU operand
-SCAN_DIV   3686    16 .. 1,048,575       clocks per scan tick (20-bit counter)
-========== ======= ===================== ===============================================
+======== =================== =============== ===========================================
+name     default legal range meaning
+======== =================== =============== ===========================================
+DIGITS   12                  3 .. 16         BCD digits per register and per ALU operand
+SCAN_DIV 3686                16 .. 1,048,575 clocks per scan tick (20-bit counter)
+======== =================== =============== ===========================================
 
 Elaboration fails (``$fatal``) outside either range. SCAN_DIV's lower bound keeps the
 keypad column synchronizer (two clocks) and the board's settling well inside one tick;
@@ -56,28 +58,67 @@ the upper bound is the 20-bit counter. At 400 MHz, 400,000 gives a 1 kHz tick.
 Top-level ports
 ---------------
 
-============== ===== ======================================================================
-port           dir   meaning
-============== ===== ======================================================================
-clk_i          in    the clock
-rst_i          in    synchronous reset, active high
-wb_adr_i[11:2] in    word address within the 4 KiB window
-wb_sel_i[3:0]  in    byte lane selects
-wb_cyc_i       in    bus cycle
-wb_stb_i       in    strobe
-wb_we_i        in    write
-wb_dat_i[31:0] in    write data
-wb_dat_o[31:0] out   read data, valid with wb_ack_o
-wb_ack_o       out   transfer acknowledged
-wb_err_o       out   transfer refused, no side effect
-kp_row_o[3:0]  out   keypad rows, one-cold, active low
-kp_col_i[3:0]  in    keypad columns, active low (board pull-ups), asynchronous
-disp_seg_o[6:0] out  segments {g,f,e,d,c,b,a}, active high
-disp_com_o[3:0] out  digit commons, one-cold, active low, digit 0 (rightmost) on bit 0
-key_valid_o    out   one-clock strobe per accepted key
-key_code_o[3:0] out  code of the last accepted key
-irq_o          out   level: the sequencer is halted and IRQ_EN is set
-============== ===== ======================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 72
+
+   * - port
+     - dir
+     - meaning
+   * - clk_i
+     - in
+     - the clock
+   * - rst_i
+     - in
+     - synchronous reset, active high
+   * - wb_adr_i[11:2]
+     - in
+     - word address within the 4 KiB window
+   * - wb_sel_i[3:0]
+     - in
+     - byte lane selects
+   * - wb_cyc_i
+     - in
+     - bus cycle
+   * - wb_stb_i
+     - in
+     - strobe
+   * - wb_we_i
+     - in
+     - write
+   * - wb_dat_i[31:0]
+     - in
+     - write data
+   * - wb_dat_o[31:0]
+     - out
+     - read data, valid with wb_ack_o
+   * - wb_ack_o
+     - out
+     - transfer acknowledged
+   * - wb_err_o
+     - out
+     - transfer refused, no side effect
+   * - kp_row_o[3:0]
+     - out
+     - keypad rows, one-cold, active low
+   * - kp_col_i[3:0]
+     - in
+     - keypad columns, active low (board pull-ups), asynchronous
+   * - disp_seg_o[6:0]
+     - out
+     - segments {g,f,e,d,c,b,a}, active high
+   * - disp_com_o[3:0]
+     - out
+     - digit commons, one-cold, active low, digit 0 (rightmost) on bit 0
+   * - key_valid_o
+     - out
+     - one-clock strobe per accepted key
+   * - key_code_o[3:0]
+     - out
+     - code of the last accepted key
+   * - irq_o
+     - out
+     - level: the sequencer is halted and IRQ_EN is set
 
 Every output is driven from a flop.
 
@@ -87,17 +128,26 @@ Reset state
 Reset (rst_i high at a clock edge) puts every unit into this state; the program store and
 the register file keep their contents (register data is not reset).
 
-================================ ==========================================================
-state                            after reset
-================================ ==========================================================
-sequencer                        halted, PC 0, no cause set, return stack empty
-flags C, Z, N, sign nibble, X    0
-loop counter LC, digit counter DC 0
-IRQ_EN, irq_o                    0
-Wishbone                         no ACK or ERR pending
-scan tick counter                0 (first tick SCAN_DIV clocks after reset)
-keypad                           scan count 0 (row 0 driven: kp_row_o = 1110), debounce 63,
-                                 no key available, overrun 0, key_valid_o 0, key_code_o 0
-display                          digit 0 (disp_com_o = 1110), segments off, display register
-                                 all blank (1111)
-================================ ==========================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - state
+     - after reset
+   * - sequencer
+     - halted, PC 0, no cause set, return stack empty
+   * - flags C, Z, N, sign nibble, X digit
+     - 0
+   * - loop counter LC, digit counter DC
+     - 0
+   * - IRQ_EN, irq_o
+     - 0
+   * - Wishbone
+     - no ACK or ERR pending
+   * - scan tick counter
+     - 0 (first tick SCAN_DIV clocks after reset)
+   * - keypad
+     - scan count 0 (row 0 driven: kp_row_o = 1110), debounce 63, no key available,
+       overrun 0, key_valid_o 0, key_code_o 0
+   * - display
+     - digit 0 (disp_com_o = 1110), segments off, display register all blank (1111)

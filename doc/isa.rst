@@ -31,42 +31,192 @@ Notation: D = DIGITS; {X,r} is the D+1-digit number with X as its top digit; 9c(
 Data operations (OP)
 --------------------
 
-==== ======= ============================== ====== ======== ===================== ===========
-code mnemonic operation                      reads  writes   flags C Z N, sign     X after
-==== ======= ============================== ====== ======== ===================== ===========
-0    NOP     nothing                         -      -        unchanged             unchanged
-1    ADD     rd <- rd + rs                   rd, rs rd       C carry, Z, N=0, sign unchanged
-2    SUB     rd <- |rd - rs|                 rd, rs rd       C=0, Z, N, sign       unchanged
-3    CMP     flags of rd - rs                rd, rs -        as SUB, sign          unchanged
-4    ADDX    {X,rd} <- {X,rd} + rs           rd, rs rd, X    C out of X, Z, N=0,   top digit
-                                                             sign
-5    SUBX    {X,rd} <- {X,rd} - rs, only     rd, rs rd, X if C=0, Z, N, sign       top digit
-             when not negative                      N=0                            if written
-6    NINE    rd <- 9c(rs)                    rs     rd       C=0, Z, N=0           unchanged
-7    TEN     rd <- 10c(rs) (10c(0) = 0)      rs     rd       C=0, Z, N=0           unchanged
-8    MOV     rd <- rs                        rs     rd       C=0, Z, N=0           unchanged
-9    TST     flags of rs                     rs     -        C=0, Z, N=0           unchanged
-10   LDI     rd <- IMM[3:0] in digit 0       -      rd       C=0, Z, N=0           unchanged
-11   CLR     rd <- 0, X <- 0                 -      rd, X    C=0, Z=1, N=0         0
-12   SHL0    rd <- rs << 1 digit, in 0       rs     rd, X    C=0, Z, N=0           rs[D-1]
-13   SHLD    same, digit in DC               rs     rd, X    C=0, Z, N=0           rs[D-1]
-14   SHLX    same, digit in X                rs     rd, X    C=0, Z, N=0           rs[D-1]
-15   SHLI    same, digit in IMM[3:0]         rs     rd, X    C=0, Z, N=0           rs[D-1]
-16   SHR0    rd <- rs >> 1 digit, in 0       rs     rd, X    C=0, Z, N=0           rs[0]
-17   SHRD    same, digit in DC               rs     rd, X    C=0, Z, N=0           rs[0]
-18   SHRX    same, digit in X                rs     rd, X    C=0, Z, N=0           rs[0]
-19   SHRI    same, digit in IMM[3:0]         rs     rd, X    C=0, Z, N=0           rs[0]
-20   SLD     {X,rd,rs} <- {rd,rs,DC}         rd, rs rd, rs,  C=0, Z of rd, N=0     rd[D-1]
-                                                    X
-21   SRD     {rd,rs} <- {X,rd,rs} >> 1 digit rd, rs rd, rs,  C=0, Z of rd, N=0     0
-                                                    X
-22   KEY     rd <- key code as decimal 0..15 -      rd       C=0, Z, N=0           unchanged
-             (two digits); the key is taken
-23   DSPS    display <- {sign, rs[2], rs[1], rs      -        unchanged             unchanged
-             rs[0]}, IMM[i] blanks digit i
-24   DSPD    display <- {rs[3], rs[2],       rs     -        unchanged             unchanged
-             rs[1], rs[0]}, IMM[i] blanks i
-==== ======= ============================== ====== ======== ===================== ===========
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 40 8 10 20 12
+
+   * - code
+     - mnemonic
+     - operation
+     - reads
+     - writes
+     - flags C Z N; sign
+     - X after
+   * - 0
+     - NOP
+     - nothing
+     - -
+     - -
+     - unchanged
+     - unchanged
+   * - 1
+     - ADD
+     - rd <- rd + rs
+     - rd, rs
+     - rd
+     - C carry, Z, N=0; sign
+     - unchanged
+   * - 2
+     - SUB
+     - rd <- abs(rd - rs)
+     - rd, rs
+     - rd
+     - C=0, Z, N; sign
+     - unchanged
+   * - 3
+     - CMP
+     - flags of rd - rs
+     - rd, rs
+     - -
+     - as SUB; sign
+     - unchanged
+   * - 4
+     - ADDX
+     - {X,rd} <- {X,rd} + rs
+     - rd, rs
+     - rd, X
+     - C out of X, Z, N=0; sign
+     - top digit
+   * - 5
+     - SUBX
+     - {X,rd} <- {X,rd} - rs, only when not negative
+     - rd, rs
+     - rd, X if N=0
+     - C=0, Z, N; sign
+     - top digit if written
+   * - 6
+     - NINE
+     - rd <- 9c(rs)
+     - rs
+     - rd
+     - C=0, Z, N=0
+     - unchanged
+   * - 7
+     - TEN
+     - rd <- 10c(rs) (10c(0) = 0)
+     - rs
+     - rd
+     - C=0, Z, N=0
+     - unchanged
+   * - 8
+     - MOV
+     - rd <- rs
+     - rs
+     - rd
+     - C=0, Z, N=0
+     - unchanged
+   * - 9
+     - TST
+     - flags of rs
+     - rs
+     - -
+     - C=0, Z, N=0
+     - unchanged
+   * - 10
+     - LDI
+     - rd <- IMM[3:0] in digit 0, other digits 0
+     - -
+     - rd
+     - C=0, Z, N=0
+     - unchanged
+   * - 11
+     - CLR
+     - rd <- 0, X <- 0
+     - -
+     - rd, X
+     - C=0, Z=1, N=0
+     - 0
+   * - 12
+     - SHL0
+     - rd <- rs shifted left one digit, 0 in
+     - rs
+     - rd, X
+     - C=0, Z, N=0
+     - rs[D-1]
+   * - 13
+     - SHLD
+     - same, DC in
+     - rs
+     - rd, X
+     - C=0, Z, N=0
+     - rs[D-1]
+   * - 14
+     - SHLX
+     - same, X in
+     - rs
+     - rd, X
+     - C=0, Z, N=0
+     - rs[D-1]
+   * - 15
+     - SHLI
+     - same, IMM[3:0] in
+     - rs
+     - rd, X
+     - C=0, Z, N=0
+     - rs[D-1]
+   * - 16
+     - SHR0
+     - rd <- rs shifted right one digit, 0 in
+     - rs
+     - rd, X
+     - C=0, Z, N=0
+     - rs[0]
+   * - 17
+     - SHRD
+     - same, DC in
+     - rs
+     - rd, X
+     - C=0, Z, N=0
+     - rs[0]
+   * - 18
+     - SHRX
+     - same, X in
+     - rs
+     - rd, X
+     - C=0, Z, N=0
+     - rs[0]
+   * - 19
+     - SHRI
+     - same, IMM[3:0] in
+     - rs
+     - rd, X
+     - C=0, Z, N=0
+     - rs[0]
+   * - 20
+     - SLD
+     - {X,rd,rs} <- {rd,rs,DC}
+     - rd, rs
+     - rd, rs, X
+     - C=0, Z of rd, N=0
+     - rd[D-1]
+   * - 21
+     - SRD
+     - {rd,rs} <- {X,rd,rs} shifted right one digit
+     - rd, rs
+     - rd, rs, X
+     - C=0, Z of rd, N=0
+     - 0
+   * - 22
+     - KEY
+     - rd <- key code as decimal 0..15 (two digits); the key is taken
+     - -
+     - rd
+     - C=0, Z, N=0
+     - unchanged
+   * - 23
+     - DSPS
+     - display <- {sign, rs[2], rs[1], rs[0]}; IMM[i] blanks digit i
+     - rs
+     - display
+     - unchanged
+     - unchanged
+   * - 24
+     - DSPD
+     - display <- {rs[3], rs[2], rs[1], rs[0]}; IMM[i] blanks digit i
+     - rs
+     - display
+     - unchanged
+     - unchanged
 
 Z is always "the D-digit value written to rd (or compared) is zero". The sign nibble
 (0000, 0001 for an addition carry, 1110 for a negative result) is updated by ADD, SUB,
