@@ -17,8 +17,8 @@ SLANG ?= slang
 YOSYS ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 # Test builds: assertions on, random initial state; never -march=native.
-VERILATOR_TEST_FLAGS := --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
-  -Wno-fatal -Irtl -CFLAGS "-O1 -std=c++17" -MAKEFLAGS -s
+VERILATOR_TEST_FLAGS := $(LINT_WAIVERS) --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
+  -Wno-fatal -Werror-USERFATAL -Irtl -CFLAGS "-O1 -std=c++17" -MAKEFLAGS -s
 # Run-time flags for random initial state; each test adds +verilator+seed+N.
 VERILATOR_RUN_FLAGS := +verilator+rand+reset+2
 
