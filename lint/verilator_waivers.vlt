@@ -1,4 +1,4 @@
-// Verilator lint waivers for pundit-calc; each entry states its reason.
+// Lint waivers for pundit-calc; each entry states its reason.
 `verilator_config
 // The package holds every unit's constants and encodings; each unit uses only some of them.
 lint_off -rule UNUSEDPARAM -file "*/pcalc_pkg.sv"
