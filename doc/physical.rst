@@ -1,0 +1,98 @@
+Physical implementation
+=======================
+
+The block is laid out with the stock OpenROAD flow scripts on ASAP7: ``make pnr`` runs
+them on ``flow/asap7/config.mk`` and ``flow/asap7/constraint.sdc`` in ``build/pnr``. It is
+not one of the per-landing checks.
+
+Clock and corners
+-----------------
+
+One clock, ``clk_i``, at 400 MHz: a 2500 ps period (ASAP7's constraints are in ps). Setup
+is checked at the slow corner and hold at the fast corner, both in every timing report.
+
+====== ===================== ========= =========== ===================================
+corner library               voltage   temperature used for
+====== ===================== ========= =========== ===================================
+WC     SS, NLDM, RVT         0.63 V    100 C       synthesis, setup
+BC     FF, NLDM, RVT         0.77 V    25 C        hold
+====== ===================== ========= =========== ===================================
+
+The layout is made at DIGITS = 16 (``PCALC_DIGITS`` in the flow settings), the widest legal
+width, which has the longest carry and next-PC paths; SCAN_DIV only sets a counter's
+terminal value and keeps its default.
+
+Port delays
+-----------
+
+Every port but the clock has a delay of 500 ps, a fifth of the period, reset and the
+keypad columns included:
+
+============================= ========= ===================================================
+ports                         delay     why
+============================= ========= ===================================================
+``wb_*`` inputs, ``rst_i``    500 ps in the Wishbone master and the reset source are flops
+                                        in the same clock domain; 500 ps covers their
+                                        clock to output and the wiring to the block
+``kp_col_i``                  500 ps in asynchronous, but its only load is the first
+                                        synchronizer flop, so it is timed, not excepted
+all outputs                   500 ps out every output is a flop; 500 ps covers the wiring and
+                                        the receiving flop's setup
+============================= ========= ===================================================
+
+Inside the block the Wishbone inputs keep the remaining 2000 ps: the slave's command
+strobes, program-store request and register-file write enables are combinational in the
+accepting clock and end at the sequencer's next-PC select, the RAM address and the
+register file's write enables. There are no timing exceptions.
+
+Program store macro
+-------------------
+
+``pcalc_ram_256x32`` is the program store's only RAM. With ``PCALC_ASAP7_MACROS`` defined
+(the flow settings define it) it is the platform's ``fakeram7_256x32``, one port, no write
+mask, which is why the host refuses partial-select program-store writes:
+
+=========== ================ ======================================================
+wrapper     macro            figures from the macro's Liberty view
+=========== ================ ======================================================
+clk_i       clk              minimum period 157 ps
+en_i        ce_in            setup 50 ps, hold 50 ps
+we_i        we_in            setup 50 ps, hold 50 ps
+addr_i      addr_in          setup 50 ps, hold 50 ps
+wdata_i     wd_in            setup 50 ps, hold 50 ps
+rdata_o     rd_out           clock to output 218 ps
+=========== ================ ======================================================
+
+The macro is 8.36 um by 42 um; the floorplan is a fixed 80 um square die with a core from
+4 um to 76 um, a 2 um halo around the macro and a placement density of 0.5. The macro has
+one Liberty view, used at both corners.
+
+Without the define the wrapper is a behavioural array with the macro's behaviour: a write
+returns the word's old contents (read before write), and the output is undefined, driven
+X, in the clock after an edge at which the RAM is not enabled. Nothing reads the output
+then: the sequencer fetches at every edge while it runs and the slave captures host reads
+in the clock after the request. The platform's own simulation model of the macro merges
+write data into the old word with an OR, so it is not used for gate-level simulation; a
+model with plain writes must stand in for the macro there.
+
+Synthesis settings
+------------------
+
+The SystemVerilog front end is slang (packages and interfaces as written). ``-noabc`` keeps
+ABC out of Yosys's coarse synthesis and the platform's adder map is emptied, so the digit
+carry lookahead keeps the RTL's own structure; the final mapping to ASAP7 cells is the
+flow's own. The register file and all other logic are standard cells.
+
+What has been run
+-----------------
+
+* Yosys with ``read_slang``, the macro define and the macro's Liberty view read as a black
+  box: the whole design elaborates at DIGITS = 16 with one ``fakeram7_256x32`` instance and
+  passes ``check -assert``.
+* ``make pnr`` once, at DIGITS = 16, not to completion: synthesis (11,658 cells, 1,690 um^2
+  with the macro), floorplan and the first placement steps finished. At the floorplan,
+  before placement and with ideal clocks and no wiring, the worst setup slack at the
+  slow corner was +1142 ps, on the designed critical path (execute stage to the program
+  store address), and the worst hold slack +36 ps.
+* Not yet run: a completed layout, its routed timing at both corners, the router's DRC
+  count, and the gate-level simulation of the synthesized netlist.
