@@ -6,8 +6,9 @@ Scan tick
 
 ``pcalc_scan_tick`` counts 0 .. SCAN_DIV-1 in a 20-bit counter and raises ``tick`` for one
 clock each time the count wraps, so ticks are exactly SCAN_DIV clocks apart (the listings'
-scan_gen, section 5-4). The first tick comes SCAN_DIV clocks after reset. One instance
-feeds both scanners.
+scan_gen, section 5-4). The tick is high in the clock that ends at the SCAN_DIV-th edge
+after the last reset edge, and every SCAN_DIV clocks after that. One instance feeds both
+scanners.
 
 Keypad
 ------
@@ -43,11 +44,13 @@ position 0  1  2  3  4  5  6  7  8  9  10 11 12 13 14 15
 code     1  2  3  C  4  5  6  D  7  8  9  E  A  0  B  F
 ======== == == == == == == == == == == == == == == == ==
 
-On acceptance ``key_valid_o`` is high for one clock and ``key_code_o`` takes the code (it
-holds it until the next key). The key register takes the code and sets KEY_AVAIL; if
+On acceptance (the edge at which the debounce count reaches 2) ``key_valid_o`` is high for
+one clock and ``key_code_o`` takes the code (it holds it until the next key); the key
+register changes at the same edge. The key register takes the code and sets KEY_AVAIL; if
 KEY_AVAIL was already set, KEY_OVERRUN is set too (sticky until the host clears it). A KEY
 operation takes the key (clears KEY_AVAIL); a key accepted in the same clock as a take
-stays available and is no overrun.
+stays available and is no overrun. A new overrun in the same clock as the host's clear of
+KEY_OVERRUN wins, so none is lost.
 
 Display
 -------
@@ -70,4 +73,5 @@ code      {g..a}    code    {g..a}
 
 The display register holds four codes, written by DSPS and DSPD. The segment flops load
 from it only at a digit boundary, so a write shows from the first boundary after the
-write's edge, never mid-digit. Reset blanks the display register and starts at digit 0.
+write's edge, never mid-digit; a write in the same clock as a tick shows from the boundary
+after that one. Reset blanks the display register and starts at digit 0.

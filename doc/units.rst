@@ -56,7 +56,7 @@ All units take ``clk_i`` and, where they hold control state, ``rst_i``.
    * - pcalc_pstore
      - ``pcalc_fetch_if.store``, ``pcalc_pstore_host_if.store`` (no reset)
    * - pcalc_useq
-     - ``pcalc_ctrl_if.seq``, ``pcalc_fetch_if.seq``, ``pcalc_issue_if.seq``, ``pcalc_key_if.seq``
+     - parameter DIGITS (the LC_DIGITS value); ``pcalc_ctrl_if.seq``, ``pcalc_fetch_if.seq``, ``pcalc_issue_if.seq``, ``pcalc_key_if.seq``
    * - pcalc_exec
      - ``pcalc_issue_if.exec``, ``pcalc_rf_if.exec``, ``pcalc_key_if.exec``, ``pcalc_disp_if.exec``
    * - pcalc_regfile
@@ -64,11 +64,11 @@ All units take ``clk_i`` and, where they hold control state, ``rst_i``.
    * - pcalc_alu
      - flat, combinational; see the arithmetic unit section
    * - pcalc_scan_tick
-     - ``pcalc_tick_if.source``
+     - parameter SCAN_DIV; ``pcalc_tick_if.source tick_out``
    * - pcalc_keypad
-     - ``pcalc_tick_if.sink``, ``kp_row_o``, ``kp_col_i``, ``key_valid_o``, ``key_code_o``, ``pcalc_key_if.keypad``
+     - ``pcalc_tick_if.sink tick_in``, ``kp_row_o``, ``kp_col_i``, ``key_valid_o``, ``key_code_o``, ``pcalc_key_if.keypad key``
    * - pcalc_display
-     - ``pcalc_tick_if.sink``, ``pcalc_disp_if.display``, ``disp_seg_o``, ``disp_com_o``
+     - ``pcalc_tick_if.sink tick_in``, ``pcalc_disp_if.display disp``, ``disp_seg_o``, ``disp_com_o``
    * - pcalc_sync2
      - parameters WIDTH, RESET_VALUE; ``d_i``, ``q_o``
 
