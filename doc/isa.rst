@@ -243,7 +243,8 @@ code name             effect
 6    DC_RS1           DC <- digit 1 of rs
 7    DC_INC           DC <- DC + 1
 8    DC_DEC           DC <- DC - 1
-9    DC_INC_NN        DC <- DC + 1 when this instruction's N is 0, else unchanged
+9    DC_INC_NN        DC <- DC + 1 when the N flag this instruction leaves is 0, else
+                      unchanged (NOP, DSPS and DSPD leave N as it was)
 10   DC_IMM           DC <- IMM[3:0]
 11   LCD_DCCLR        LC <- DIGITS, DC <- 0
 12   LCD_DCRS0        LC <- DIGITS, DC <- digit 0 of rs

@@ -61,8 +61,10 @@ first instruction is fetched and RUNNING rises. The instruction fetched k-th (k 
   halts, faults or traps; PC then holds the next instruction's address, branch taken or
   not.
 * STOP accepted at edge Es: the instruction in X completes at Es, the one in D is dropped,
-  RUNNING falls at Es, PC reads the dropped instruction's address, STOPPED is set. A STOP
-  that meets a halt already under way (HALT, fault or trap) sets nothing more.
+  RUNNING falls at Es, PC reads the dropped instruction's address, STOPPED is set. A taken
+  HALT still in D is dropped like any other instruction. A STOP that meets a halt already
+  under way (a taken HALT or the stepped instruction in X, a fault or trap in D) sets
+  nothing more.
 * A fault or taken trap found in D in clock k+1: the instruction in X completes at E(k+2),
   the faulting one is dropped, RUNNING falls at E(k+2), PC is the faulting instruction's
   address and its cause is set. Priority when several apply: BAD_OPCODE, INVALID,
