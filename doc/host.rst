@@ -33,7 +33,8 @@ edge (one wait state); the transfer's effect (a write, a command) happens at the
 edge. A strobe still high after its response is the next transfer, so block cycles run at
 one transfer per two clocks. Program-store reads are the one exception: the RAM returns
 data the clock after the address, and ``wb_dat_o`` comes from a flop, so they answer one
-clock later (two wait states).
+clock later (two wait states). ERR always comes after one wait state, a refused
+program-store read included.
 
 ::
 

@@ -79,3 +79,339 @@ and the other operations rely on the directed and random groups. digit_in values
 and results for non-BCD operands or a non-BCD X, are unspecified and not compared. The
 unit is combinational, so its one-clock timing at DIGITS = 16 is measured by the
 sequencer and top-level tests, not here.
+
+Top-level tests
+---------------
+
+``make test-top`` runs ``tests/ucode/pcalc_asm.py --check`` (the committed micro-program
+images match their sources), then builds ``pundit_calc`` at DIGITS = 3, 12 and 16 with
+SCAN_DIV = 40 and every bound checker of ``tests/checkers/`` into one Verilator binary per
+width, ``build/top/dW/Vpundit_calc``, from ``tests/top/*.cpp``, ``tests/model/*.cpp``,
+``tests/random/*.cpp`` and ``tests/scan/top_*.cpp`` (a source with a ``main`` of its own
+is left out). Each binary runs every registered test (``--test NAME`` runs one, ``--list``
+names them) and prints ``PASS top.NAME DIGITS=W`` with its figures or ``FAIL top.NAME
+DIGITS=W:`` with the first failures; a bound assertion that fires fails the test it fired
+in. Tests run from the repository root, where the ``.hex`` images are found.
+
+The harness (``tests/top/harness.h``) gives each test a fresh Verilator context with
+random initial state (``randReset(2)`` and the test's named seed), applies reset and
+clocks the design. Each clock is a falling edge, a sample point, then the rising edge:
+everything the harness drives changes at the falling edge, and ``cycles()`` at the sample
+point is the number of the rising edge that produced the outputs seen there, so clock
+counts read straight against the pipeline section.
+
+The Wishbone bus-functional model inserts 0 to ``max_gap`` idle clocks before a transfer
+(random, from the test's seed), holds CYC and STB until it samples the response, and keeps
+STB high into the next transfer for block transfers. While idle it drives random address,
+data, WE and SEL with CYC or STB (never both) randomly high. It fails the test on: ACK and
+ERR together; a response with no strobe outstanding, during reset, or a second one for the
+same strobe; a response after other than one wait state (two for an acknowledged
+program-store read, one for every ERR); non-zero read data with ERR; no
+response within eight clocks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it checks
+   * - ``every_data_operation``
+     - each of the 25 operations on 9 operand pairs (zero, all nines, 000 - 999, 100 - 200, equal and random), with X and DC set first; registers, PC, causes and flags after the operation, then X and DC exposed by SHRX and SHLD, against the sequencer model
+   * - ``arithmetic_corner_cases``
+     - 000 - 999, 999 + 001, equal operands, 100 - 200 and CMP, with typed-in results and flags
+   * - ``every_counter_operation``
+     - each counter operation from LC = 0, 1 and 6, LC and DC exposed
+   * - ``every_branch_condition``
+     - each condition taken and not taken, its flags from the instruction just before (forwarded) and from one NOP earlier; KEY and NKEY before and after a key held at position 0 is accepted; the KEY operation and the KEY condition after it
+   * - ``dependent_chain_one_per_clock``
+     - 20 instructions each using the one before it: irq_o rises N + 2 clocks after the START ACK, no more
+   * - ``taken_branches_no_bubble``
+     - counter loop, flag loop, three-way repeat, CALL and RET: N + 2
+   * - ``multiply_divide_programs``
+     - ``mul.hex`` and ``div.hex`` on all-nines, one and 12 random operand pairs against integer arithmetic, and a zero divisor (DIV_ZERO, PC at the TRAP, registers unchanged); prints the worst cycle counts against 10*DIGITS+8 and 12*DIGITS+8
+   * - ``every_fault``
+     - non-BCD nibble in rd, rs (digit 0 and top digit) and a counter rs; non-BCD LDI, SHLI and DC_IMM immediates; OP 25 and 31, CNT 15, NEXT 7, COND 13 and 15, bits 9:8, SLD/SRD rd = rs; RET on an empty stack; a fifth CALL; a taken TRAP: registers and flags before and after, PC at the faulting instruction, its cause, then CONTINUE after the fix
+   * - ``wishbone_err_cases``
+     - ERR with no side effect for reserved 0x440-0x47C and unmapped addresses, partial-select program-store writes, program-store read and write and register-file write while running
+   * - ``csr_fields_w1c_irq``
+     - reset value, flags, W1C with and without sel[2], IRQ_EN and irq_o one clock after the accepting edge, START with a W1C, STOPPED
+   * - ``regfile_host_port``
+     - every word with each of the 16 byte-select patterns, digits at or above DIGITS read 0, block writes and reads
+   * - ``step_stop_continue``
+     - STEP through a program with taken branches, CALL and RET against the model; STOP, CONTINUE and STOP while halted
+   * - ``reset_mid_program``
+     - reset inside the multiply and divide loops: halted, no cause, PC 0, irq_o low, program store intact, the program then correct
+   * - ``random_initial_states``
+     - five seeds: reset value of the CSR and a program against the model
+
+Seeds: ``SEED_AMBER``, ``SEED_BASALT``, ``SEED_CEDAR``, ``SEED_DUNE`` and ``SEED_EMBER``
+(``harness.h``) seed initial state and idle gaps; operand seeds are named constants in each
+test file.
+
+Micro-program sources (``tests/ucode/*.pcs``) assemble with ``tests/ucode/pcalc_asm.py``
+(Python standard library) into ``.hex`` images, one word per line from address 0 after a
+generated-file header. One instruction per line::
+
+   [label:] data-op [; CNT counter-op] [; next-op]   // comment
+
+A data op takes its operands as the instruction set lists them (``ADD P, A``, ``TST A``,
+``LDI R1, #5``, ``SHLI R1, R2, #3``, ``DSPS R1, #mask``); registers are ``R0``..``R7`` or
+``.equ`` names. The counter op is ``CNT name``, with ``rs=REG`` for those that read rs and
+``#n`` for LC_IMM and DC_IMM. The next op is ``CONT``, ``BR [cond] target``, ``CALL [cond]
+target``, ``RET [cond]``, ``TW cond target``, ``HALT [cond]`` or ``TRAP [cond]``; a
+target is a label or a number. rs and IMM are shared fields, so two uses must agree.
+Directives: ``.equ NAME value``, ``.org address``, ``.word value`` (a raw word).
+``mul.pcs`` takes A in R0 and Q in R1 and leaves P in R2; ``div.pcs`` takes A in R0 and Q
+in R1 and leaves R in R3.
+
+Bound checkers (``tests/checkers/pcalc_top_bind.sv`` binds them into ``pundit_calc``):
+
+===================== ======================================================================
+checker               assertions
+===================== ======================================================================
+pcalc_wb_checker      ACK and ERR exclusive; a response only for an accepted strobe; a
+                      response within one wait state, two for a program-store read; an
+                      acknowledged program-store read after exactly two; ERR reads return 0
+pcalc_useq_checker    no issue while halted; no issue when D faults; no register write in
+                      the clock after a fault; a fault while running halts; X holds only an
+                      issued instruction; return-stack count at most 4
+pcalc_regfile_checker host writes only while halted and never with a sequencer write; the
+                      two sequencer write ports never name the same register
+===================== ======================================================================
+
+Each assertion was seen to fire on a build whose bind file fed its checker a planted
+fault (for example ACK also driven onto ERR, RUNNING tied low, the stack count tied to 5).
+
+Not covered here: the sign nibble and the display through DSPS/DSPD are checked only
+through the sequencer model's register and flag state, not at the display pins (the scan
+tests own the display capture); KEY_OVERRUN through the top level.
+
+Keypad, display and tick tests
+------------------------------
+
+``make test-scan`` builds one bench, ``pcalc_scan_bench`` (``tests/scan/``), with the scan
+checkers bound in, and runs ``tests/scan/scan_unit_tests.cpp`` once per test with that
+test's named seed. The bench holds flat-port wrappers of each unit:
+
+=================== ===================================================================
+instance            what
+=================== ===================================================================
+keypad              ``pcalc_keypad``; the test drives the tick (period 24), take and
+                    overrun clear
+display             ``pcalc_display``; the test drives the tick (period 20) and writes
+tick x 4            ``pcalc_scan_tick`` at SCAN_DIV 16, 40, 400,000 and 1,048,575
+chain               scan tick, keypad and display wired as at the top, SCAN_DIV 3686
+=================== ===================================================================
+
+Expected values come from ``tests/model/scan_model``, clocked edge by edge beside the
+bench. Its reading of the scanner section: the tick is high in the clock that ends at the
+k-th edge after the reset edge exactly when k is a multiple of SCAN_DIV; a key is accepted
+at the edge of its 61st pressed read, and ``key_valid_o``, ``key_code_o`` and the key
+register change at that edge; at a tick edge the segment flops load from the display
+register as it was before the edge, so a write in the clock of a tick shows one boundary
+later. ``keypad_plant`` is an ideal 4x4 diode matrix (no ghost keys) whose contacts
+bounce as random toggling for a burst, then rest. Contacts change only from 2 clocks after
+a tick to 6 clocks before the next, so the synchronizer's and the row flop's latency never
+move a read. ``display_capture`` follows ``disp_com_o``/``disp_seg_o`` every clock,
+decodes each lit digit, measures every lit period and dark gap, and flags com that is not
+one-cold, segments that change while a digit is lit, and digits out of order.
+
+======================== ================================================================
+test                     what it checks (target)
+======================== ================================================================
+tick_div<N>              N = 16, 40, 3686, 400000, 1048575: tick in exactly the model's
+                         clocks, first tick SCAN_DIV clocks after reset, every period
+                         SCAN_DIV (3 periods at 400,000, 2 at the specification's maximum,
+                         which fills the 20-bit counter)
+keypad_every_key         each of the 16 keys pressed 70 ticks: one key per press, its
+                         table code, ``key_valid_o`` one clock wide
+keypad_accept_timing     the strobe in the clock after the model's acceptance edge, exact
+keypad_hold_long         held 5,000 ticks: one key
+keypad_release_tick60    read pressed 59 ticks (released at tick 60): none; 60 ticks: none;
+                         61 ticks: one
+keypad_bounce_short      20 chatter bursts of 5 to 58 ticks on random keys: none
+keypad_bounce_then_hold  10 presses with 2 to 40 ticks of bounce on press and release: one
+                         each
+keypad_two_keys          two keys at once: the first the scan meets (5+9 from 0 gives 5,
+                         3+12 from 6 gives 12, and two more)
+keypad_register          KEY_AVAIL set, overrun on an unread key with the new code, a
+                         take keeps the overrun, host clear, take with no key, a key
+                         accepted in the clock of a take: available, no overrun
+keypad_default_div       chain at 3686: one key for a 70-tick hold, none for 59 ticks
+display_timing           400 frames with random writes at random clocks, seg and com equal
+                         to the model every clock; every lit period 20, no gap or glitch
+display_write_boundary   writes in the tick clock, one after it, mid-digit and in the last
+                         clock: each shows from the first boundary after its edge
+display_codes            0..9, minus (1110) and every blank code (1010..1101, 1111) on
+                         every digit
+display_default_div      chain at 3686: 12 frames, every lit period 3686
+reset_in_operation       reset of 1 to 3 clocks with a key mid-debounce, an unread key and
+                         a lit display: row 0, digit 0, blank, no key; the held key is
+                         counted from reset; the tick restarts
+random_start_*           a key and a display write from three random initial states
+scan_div_legal           ``pundit_calc`` with SCAN_DIV 16 and 1,048,575 elaborates in
+                         Verilator and slang with no ``$fatal``
+scan_div_refused         SCAN_DIV 15 and 1,048,576: Verilator reports USERFATAL and fails,
+                         slang fails on ``$fatal``
+======================== ================================================================
+
+Each line reads ``PASS scan.<test>`` with the measured figures (tick period min/max and
+first tick, lit period min/max, keys per press) or ``FAIL``; a missed target fails the
+test, and so does any assertion of a bound checker.
+
+Checkers (``tests/checkers/pcalc_scan_bind.sv`` binds them into every instance):
+
+===================== ====================================================================
+checker               assertions
+===================== ====================================================================
+scan tick             a tick exactly when SCAN_DIV clocks have passed since reset or the
+                      last tick, never before
+keypad                rows one-cold; rows drive the row of a shadow scan count (one clock
+                      of lag allowed after a tick); ``key_valid_o`` in the clock after,
+                      and only after, a shadow debounce count arrives at 2; the strobed
+                      code is the table code of the shadow position and reaches the key
+                      register; ``key_code_o`` holds between keys; KEY_AVAIL set by a key,
+                      cleared by a take, else unchanged; KEY_OVERRUN set by a key over an
+                      unread one without a take, not by a key in the clock of a take,
+                      sticky until the host clears it
+display               com one-cold; com is the digit a shadow counter of the ticks selects;
+                      segments equal a shadow display register loaded only at boundaries;
+                      nothing moves except in the clock after a tick
+===================== ====================================================================
+
+The keypad checker's shadow scan and debounce counters run from the tick and the
+synchronizer's output ``u_col_sync.q_o``, the one internal name it uses, so it needs
+nothing else of the keypad's internals. Each of the 20 assertions has been seen to fire on
+a planted fault, one fault per run, in stand-ins of the three units written from this
+specification and kept outside the repository; every fault also failed the matching C++
+test.
+
+Top-level tests (``tests/scan/top_scan_tests.cpp``, in the top-level binary at SCAN_DIV 40)
+put the plant on ``kp_row_o``/``kp_col_i`` and the capture on ``disp_com_o``/``disp_seg_o``:
+
+===================== ====================================================================
+test                  what it checks
+===================== ====================================================================
+scan_top_keys         all 16 keys, some with bounce: one ``key_valid_o`` per press with
+                      its code; CSR KEY_AVAIL, KEY_CODE and KEY_OVERRUN after each, the
+                      W1C clear; a press released at tick 60 gives none
+scan_top_key_program  a program loops on COND_KEY, then KEY R3 and HALT: R3 holds the
+                      code as two decimal digits, KEY_AVAIL is clear, KEY_CODE kept
+scan_top_display      SUB 005 - 123 then DSPS shows minus, 1, 1, 8; DSPD of 4321 with
+                      blank mask 0101; DSPD with every digit blanked; each shows from the
+                      first boundary after the write and never in the digit lit at it
+scan_top_reset        reset with a key held mid-debounce and a lit display: digit 0,
+                      blank, row 0, no key; the held key gives one key after reset
+===================== ====================================================================
+
+Every top-level test also checks every lit period at 40 clocks with no glitch or gap. At
+the top the strobe may trail the model by up to 3 clocks; the exact edge is a unit check.
+Not covered: ghost keys and synchronizer metastability (the plant is ideal), a host clear
+of KEY_OVERRUN in the same clock as a new overrun, and the tick phase at the top level,
+which is taken from the harness's reset.
+
+Sequencer model and random programs
+-----------------------------------
+
+``tests/model/seq_model.h`` is the instruction-level model of the sequencer, written from
+the instruction set, pipeline and host interface sections of this specification. One
+``execute()`` is one instruction that sees the state every earlier instruction left, which is
+what forwarding must give the D stage; arithmetic comes from the arithmetic model. Checks
+run in the specification's priority: an undefined encoding, then a taken CALL or RET the
+stack cannot serve (BAD_OPCODE), then a non-BCD operand or digit immediate (INVALID), then a
+taken TRAP (DIV_ZERO). A faulting instruction commits nothing and is not counted. Host
+commands act as the CSR's do: START, CONTINUE and STEP only while halted, STOP only while
+running. Where the specification leaves room, the model reads it so:
+
+========================== ================================================================
+case                       reading
+========================== ================================================================
+DC_INC_NN on NOP, DSPS,    "this instruction's N" is the N flag as it stands, since these
+DSPD                       operations leave the flags alone
+SUBX with a negative       writes neither rd nor X, but sets the flags and the sign nibble
+result                     (1110); Z is 0
+LDI, KEY                   write the whole register, other digits 0; KEY code 12 gives
+                           digits 1 and 2; Z from the value written, C and N 0
+DSPD at DIGITS 3           display digit 3 is rs digit 3, which reads 0
+COND of CONT               unused, but 13..15 are still BAD_OPCODE
+CONTINUE                   leaves the causes set; only START and the W1C bits clear them
+STOP at edge Es            drops the instruction in D even when it is a HALT (STOPPED, PC
+                           on the HALT); a fault in D at Es wins (its cause, no STOPPED);
+                           a HALT in X at Es completes (DONE only)
+key arrival                a key taken while halted is seen by the next instruction; the
+                           one-clock shadow after a KEY take is below the model's grain
+========================== ================================================================
+
+The model self-test (``make test-seq-model``, host compiler only) runs at DIGITS 3, 12 and
+16:
+
+================= ========================================================================
+check             what it checks
+================= ========================================================================
+multiply          the specification's multiply on 402 operand pairs (all nines included)
+                  against 128-bit integer products, instruction count exactly 2 + D + the
+                  multiplier's digit sum; worst 32, 122, 162 against 10*D+8 = 38, 128, 168
+divide            the divide (placed across the 255 -> 0 wrap) on 401 pairs, quotient and
+                  remainder, count exactly 5 + 3D + the quotient's digit sum; worst 41,
+                  149, 197 against 12*D+8 = 44, 152, 200; zero divisor: DIV_ZERO at the
+                  TRAP after one instruction, no register changed
+fault kinds       every undefined field, SLD/SRD with rd = rs, stack overflow and
+                  underflow, INVALID for each operand route (rd, rs, counter rs, digit
+                  immediates; top digit too) and the routes that must not fault; the
+                  priorities; taken and untaken TRAP and HALT; PC wrap
+run control       STEP (PC after a taken branch, DONE on a HALT), STOP before the first
+                  and between instructions, CONTINUE, START clearing causes and the stack,
+                  commands ignored in the wrong state, reset
+three-way branch  exit on LC = 0, repeat while COND holds, go to TARGET
+conditions        flags seen one instruction late, counters after the own counter
+                  operation, DC_INC_NN's own DCZ, DC and LC limits, keys and overrun
+random sweep      400 random programs per width all end; together they execute every OP,
+                  CNT, NEXT and COND, reach every fault cause and plant every fault kind
+================= ========================================================================
+
+Random programs (``tests/model/random_program.h``) end whatever their data: the only
+backward branches are loop tails that count LC down (BR LCNZ or a three-way branch) or DC
+down or up (BR DCNZ), and a loop body never touches its own counter; a stand-alone three-way
+branch counts LC down; forward branches land on the same nesting level; calls go only to
+later subroutines, so four frames fill the stack and never overflow it. About one segment
+item in five is a pair whose second instruction depends on the first while that one is still
+in X: DC after DC_INC_NN, the key after a KEY take, flags, both registers of a double
+shift, the DC digit of a register just written. Registers take random BCD values with runs
+of nines and zeros and random digits above DIGITS; one program in seven has a non-BCD digit.
+One program in seven has a planted fault (undefined field, rd = rs double shift, non-BCD
+digit immediate, RET on an empty stack, a CALL recursion that fills the stack, TRAP ALWAYS).
+
+The top-level tests (``tests/random/test_random.cpp``) run each program on the block and
+the model through the same host operations and compare all eight registers and the CSR's PC,
+RUNNING, causes, flags, KEY_AVAIL, KEY_CODE and KEY_OVERRUN:
+
+============================= ==============================================================
+test                          what it checks
+============================= ==============================================================
+random_programs_run           250 programs: START, compare at halt; irq_o rises exactly
+                              N + 2 clocks after START's ACK for N instructions completed,
+                              so no branch, call or fault costs a bubble
+random_programs_step          250 programs: a HALT before the entry puts PC there; STEP by
+                              STEP, compared after each (up to 160), then CONTINUE
+random_programs_stop          250 programs: STOP at a random clock within the run; the
+                              instructions completed follow from the two accepting edges
+                              (one less than their distance), with the readings above
+random_programs_initial_state 24 programs, each on a fresh block from random initial
+                              state: the CSR shows the reset state, registers keep their
+                              power-up contents (most non-BCD ones rewritten)
+============================= ==============================================================
+
+In a quarter of the run programs, and of the step programs that reach the chosen step, a
+key is pressed while the sequencer is halted and the model takes it at that boundary. Each test carries on after a mismatch, resetting
+both sides; a mismatch names the seed, the program index, its entry and any planted fault,
+and gives the last instructions and the next one disassembled. The PASS line counts
+programs, instructions, faulting programs, steps, keys and what each STOP met.
+
+The comparison was seen to catch three planted model faults (three-way repeat taken as
+TARGET, CALL pushing its own address, DC_INC_NN counting on the previous N), each in at
+least two of the tests. A longer run of 5,000 programs per test at DIGITS 3, 12 and 16
+(200 for the initial-state test) found no mismatch. Not compared: X, sign,
+LC, DC and the return stack directly (only through their effects), the display register
+(the display tests cover it), keys arriving while running, reset during a program and IRQ_EN
+changes.
+
