@@ -2,16 +2,71 @@
 
 A replacement logic die for old desk and handheld calculators, in synthesizable
 SystemVerilog: a BCD adder/subtractor with digit-level carry lookahead, a micro-programmed
-sequencer (256-word store, one instruction per clock, branches on carry, zero and sign with
-no bubble), an eight-word register file, a 4x4 keypad scanner, a four-digit seven-segment
-display scanner and a 32-bit Wishbone B4 classic host port. Target: ASAP7, 400 MHz.
+sequencer (256-word store, one instruction issued per clock, branches on carry, zero and
+sign with no bubble), an eight-word register file, a 4x4 keypad scanner with debounce, a
+four-digit seven-segment display scanner and a 32-bit Wishbone B4 classic host port.
+Target: ASAP7, one 400 MHz clock.
 
-The specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
+The specification is in `doc/` (reStructuredText; start at `doc/index.rst`). The
+reference documents it cites are the *VHDL circuit listings: adder, multiplier, divider,
+keyboard scan and display circuits*; they are not part of this repository.
+
+## What works
+
+- `pundit_calc` builds at DIGITS 3, 12 and 16 with every unit driving its final ports:
+  Wishbone slave, program store, sequencer, execute stage with the arithmetic unit,
+  register file, scan tick, keypad and display scanners.
+- The arithmetic unit gives every add, subtract, complement and shift in one clock at
+  DIGITS = 16 (the dependent-chain test measures N + 2 clocks for N instructions from
+  START to irq_o, `make test-top`), in the listings' result format, with true decimal
+  results for negative multiples of ten (see `doc/alu.rst`).
+- The sequencer issues one instruction per clock with no bubble on taken branches, and
+  the multiply and divide micro-programs in `tests/ucode/` meet their budgets. Worst cases
+  seen by `make test-top`: multiply 164 cycles at DIGITS = 16 (limit 10*DIGITS+8 = 168),
+  divide 199 (limit 12*DIGITS+8 = 200).
+- Each display digit is lit for exactly SCAN_DIV clocks, and a press held past 61 ticks
+  gives exactly one key (`make test-scan` prints the measured figures).
+- Faults halt with their own cause and nothing committed: non-BCD operand (INVALID),
+  undefined encoding (BAD_OPCODE), taken TRAP (DIV_ZERO). Wishbone ERR answers every
+  refused access with no side effect.
+
+## Layout
+
+| folder | contents |
+|---|---|
+| `rtl/` | the RTL, one module per file; `rtl/files.f` is the file list |
+| `doc/` | the specification |
+| `tests/alu/`, `tests/scan/`, `tests/top/`, `tests/random/` | unit and top-level tests (C++ with Verilator) |
+| `tests/model/` | C++ reference models: arithmetic, sequencer, scan timing; keypad plant, display capture |
+| `tests/checkers/` | bound SVA checker modules and their bind files (test builds only) |
+| `tests/cases/` | vector files and the script that writes them, checked against Python's `decimal` |
+| `tests/ucode/` | micro-program sources, the assembler and the assembled images it generates |
+| `flow/` | ASAP7 flow settings and constraints (`make pnr`), the ALU depth report (`make alu-depth`) |
+| `lint/` | Verilator lint waivers, each with its reason |
 
 ## Test command
 
     make lint test elab
 
+- `lint`: Verilator `-Wall` and slang on the whole design and checkers at DIGITS 3, 12
+  and 16, and Verible's format check.
+- `test`: `test-alu`, `test-seq-model`, `test-scan`, `test-top`, all with assertions on and
+  from random initial state on named seeds.
+- `elab`: Yosys (`read_slang`) elaborates `pundit_calc` at the three widths and finds no
+  latch, combinational loop, undriven or multiply driven net.
+
+`.ci/run` runs the command above and ends with a `N passed, N failed` line. Tools used:
+Verilator 5.052, Yosys with `read_slang`, slang, Verible, g++, GNU make and Python 3 (its
+standard library only). Outside the per-landing checks: `make pnr` (OpenROAD flow scripts
+in `$FLOW_HOME`) and `make alu-depth`.
+
 ## Known issues
 
-- Work in progress.
+- Coverage, formal proofs and the mutant table are not built yet.
+- No layout has finished: `make pnr` has been started but no routed timing, DRC or
+  gate-level result exists, so the 400 MHz target at ASAP7's slow corner is not yet shown.
+  The ALU's depth is given only as a generic-gate count (`make alu-depth`).
+- Program-store reads take two wait states, not one: `wb_dat_o` comes from a flop and the
+  one-port RAM returns data the clock after its address.
+- The platform's simulation model of `fakeram7_256x32` ORs write data into the old word,
+  so it is not usable for gate-level simulation; a model of its own is needed for that.
