@@ -4,9 +4,20 @@ interface pcalc_disp_if;
   logic        we;
   logic [15:0] codes;
 
-  modport exec(output we, output codes);
+  // verilog_format: off  // one modport port per line
+  modport exec(
+      output we,
+      output codes
+  );
 
-  modport display(input we, input codes);
+  modport display(
+      input we,
+      input codes
+  );
 
-  modport monitor(input we, input codes);
+  modport monitor(
+      input we,
+      input codes
+  );
+  // verilog_format: on
 endinterface

@@ -7,9 +7,23 @@ interface pcalc_fetch_if;
   logic [   PC_W-1:0] addr;
   logic [INSTR_W-1:0] instr;
 
-  modport seq(output en, output addr, input instr);
+  // verilog_format: off  // one modport port per line
+  modport seq(
+      output en,
+      output addr,
+      input instr
+  );
 
-  modport store(input en, input addr, output instr);
+  modport store(
+      input en,
+      input addr,
+      output instr
+  );
 
-  modport monitor(input en, input addr, input instr);
+  modport monitor(
+      input en,
+      input addr,
+      input instr
+  );
+  // verilog_format: on
 endinterface

@@ -9,13 +9,35 @@ interface pcalc_key_if;
   logic               take;
   logic               overrun_clear;
 
-  modport keypad(output avail, output code, output overrun, input take, input overrun_clear);
+  // verilog_format: off  // one modport port per line
+  modport keypad(
+      output avail,
+      output code,
+      output overrun,
+      input take,
+      input overrun_clear
+  );
 
   modport seq(input avail);
 
-  modport exec(input code, output take);
+  modport exec(
+      input code,
+      output take
+  );
 
-  modport host(input avail, input code, input overrun, output overrun_clear);
+  modport host(
+      input avail,
+      input code,
+      input overrun,
+      output overrun_clear
+  );
 
-  modport monitor(input avail, input code, input overrun, input take, input overrun_clear);
+  modport monitor(
+      input avail,
+      input code,
+      input overrun,
+      input take,
+      input overrun_clear
+  );
+  // verilog_format: on
 endinterface

@@ -9,9 +9,29 @@ interface pcalc_pstore_host_if;
   logic [INSTR_W-1:0] wdata;
   logic [INSTR_W-1:0] rdata;
 
-  modport host(output req, output we, output addr, output wdata, input rdata);
+  // verilog_format: off  // one modport port per line
+  modport host(
+      output req,
+      output we,
+      output addr,
+      output wdata,
+      input rdata
+  );
 
-  modport store(input req, input we, input addr, input wdata, output rdata);
+  modport store(
+      input req,
+      input we,
+      input addr,
+      input wdata,
+      output rdata
+  );
 
-  modport monitor(input req, input we, input addr, input wdata, input rdata);
+  modport monitor(
+      input req,
+      input we,
+      input addr,
+      input wdata,
+      input rdata
+  );
+  // verilog_format: on
 endinterface

@@ -10,9 +10,32 @@ interface pcalc_rf_host_if;
   logic [         31:0] wdata;
   logic [         31:0] rdata;
 
-  modport host(output reg_idx, output half, output we, output byte_en, output wdata, input rdata);
+  // verilog_format: off  // one modport port per line
+  modport host(
+      output reg_idx,
+      output half,
+      output we,
+      output byte_en,
+      output wdata,
+      input rdata
+  );
 
-  modport regfile(input reg_idx, input half, input we, input byte_en, input wdata, output rdata);
+  modport regfile(
+      input reg_idx,
+      input half,
+      input we,
+      input byte_en,
+      input wdata,
+      output rdata
+  );
 
-  modport monitor(input reg_idx, input half, input we, input byte_en, input wdata, input rdata);
+  modport monitor(
+      input reg_idx,
+      input half,
+      input we,
+      input byte_en,
+      input wdata,
+      input rdata
+  );
+  // verilog_format: on
 endinterface
