@@ -14,6 +14,9 @@
 #include "Vpcalc_alu.h"
 #include "alu_model.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #ifndef TB_DIGITS
 #error "TB_DIGITS must match the DIGITS parameter of the build"
@@ -434,6 +437,14 @@ int main(int argc, char** argv) {
     return 1;
   }
   AluBench bench(&context);
+#if VM_COVERAGE
+  // Coverage builds: written at every return, while the model is still alive, to the file
+  // named by +verilator+coverage+file+.
+  struct CoverageWriter {
+    VerilatedContext& context;
+    ~CoverageWriter() { context.coveragep()->write(); }
+  } coverage_writer{context};
+#endif
   long vectors = 0;
   long random = 0;
   long directed = 0;

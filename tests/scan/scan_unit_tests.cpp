@@ -13,6 +13,9 @@
 #include "keypad_plant.h"
 #include "scan_model.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 using namespace pcalc_model;
 
@@ -65,7 +68,13 @@ class Bench {
     top->eval();
     reset(RESET_CLOCKS);
   }
-  ~Bench() { top->final(); }
+  ~Bench() {
+    top->final();
+#if VM_COVERAGE
+    // Coverage builds: written to the file named by +verilator+coverage+file+.
+    context.coveragep()->write();
+#endif
+  }
 
   // Clock index since the last reset edge of the clock that ends at global edge `clock`.
   uint64_t since_reset(uint64_t clock) const { return clock - reset_edge; }

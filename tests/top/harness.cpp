@@ -2,6 +2,7 @@
 // Wishbone bus-functional model and host-side helpers (see harness.h for the timing).
 #include "harness.h"
 
+#include <cctype>
 #include <climits>
 #include <cstdio>
 #include <fstream>
@@ -10,6 +11,9 @@
 
 #include "Vpundit_calc.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace pcalc_tb {
 
@@ -147,6 +151,18 @@ Harness::Harness(int digits, uint64_t seed, const std::string& name) : impl_(new
 
 Harness::~Harness() {
   if (impl_ && impl_->top) impl_->top->final();
+#if VM_COVERAGE
+  // Coverage builds: each harness has its own context, so each writes its own file, named
+  // from +verilator+coverage+file+BASE, the test name and a running count.
+  if (impl_ && impl_->top) {
+    static int coverage_files = 0;
+    std::string tag = impl_->name;
+    for (char& letter : tag)
+      if (!std::isalnum(static_cast<unsigned char>(letter))) letter = '_';
+    impl_->context->coveragep()->write(impl_->context->coverageFilename() + "_" + tag + "_" +
+                                       std::to_string(coverage_files++) + ".dat");
+  }
+#endif
 }
 
 Vpundit_calc& Harness::dut() { return *impl_->top; }

@@ -1,0 +1,33 @@
+// Binds the test plan's cover points into pundit_calc (test builds only). The condition
+// outcome and the LC zero test are the sequencer's own decode, as no port shows them.
+bind pundit_calc pcalc_cover_points u_cover_points (
+    .clk_i        (clk_i),
+    .rst_i        (rst_i),
+    .next_field   (fetch_bus.instr[pcalc_pkg::NEXT_MSB:pcalc_pkg::NEXT_LSB]),
+    .cond_field   (fetch_bus.instr[pcalc_pkg::COND_MSB:pcalc_pkg::COND_LSB]),
+    .d_valid      (issue_bus.d_valid),
+    .issue        (issue_bus.issue),
+    .op           (issue_bus.op),
+    .cond_true    (u_useq.cond_true),
+    .lc_zero_after(u_useq.lc_zero_after),
+    .stack_count  (u_useq.stack_count),
+    .running      (ctrl_bus.running),
+    .cause        (ctrl_bus.cause),
+    .cmd_start    (ctrl_bus.start),
+    .cmd_step     (ctrl_bus.step),
+    .cmd_cont     (ctrl_bus.cont),
+    .cmd_stop     (ctrl_bus.stop),
+    .wb_adr_i     (wb_adr_i),
+    .wb_sel_i     (wb_sel_i),
+    .wb_cyc_i     (wb_cyc_i),
+    .wb_stb_i     (wb_stb_i),
+    .wb_we_i      (wb_we_i),
+    .wb_ack_o     (wb_ack_o),
+    .wb_err_o     (wb_err_o),
+    .irq_o        (irq_o),
+    .key_valid_o  (key_valid_o),
+    .key_overrun  (key_bus.overrun),
+    .key_avail    (key_bus.avail),
+    .key_take     (key_bus.take),
+    .disp_we      (disp_bus.we)
+);
