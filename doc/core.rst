@@ -131,3 +131,13 @@ KEY       PASS        key code, two digits -                  unchanged
 A negative SUBX writes neither rd nor X but sets Z from the magnitude, N and the sign
 1110, as CMP would. DSPD at DIGITS = 3 shows digit 3 as 0, since digits at or above DIGITS
 read as 0.
+
+Names the bound checkers use
+----------------------------
+
+The checkers in ``tests/checkers/`` read these internal signals of ``pcalc_useq`` by name,
+so they are part of its interface to verification: ``x_valid`` (an instruction is in X),
+``d_fault`` (the D instruction faults or takes a TRAP), ``stack_count`` (return-stack
+entries), ``cond_true`` (the D instruction's condition) and ``lc_zero_after`` (LC is zero
+after the D instruction's counter operation). The scan checkers read ``u_col_sync.q_o`` of
+``pcalc_keypad``.
