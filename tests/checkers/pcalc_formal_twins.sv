@@ -1,0 +1,150 @@
+// pcalc_formal_twins: the properties proved by the formal target (tests/formal/), written
+// again as concurrent assertions so that every simulation checks them on the real block:
+// Wishbone slave, sequencer, keypad, display and scan tick, plus the master the proofs assume.
+module pcalc_formal_twins
+  import pcalc_pkg::*;
+#(
+    parameter int SCAN_DIV = SCAN_DIV_DEFAULT
+) (
+    input logic                   clk_i,
+    input logic                   rst_i,
+    input logic [           11:2] wb_adr_i,
+    input logic [            3:0] wb_sel_i,
+    input logic                   wb_cyc_i,
+    input logic                   wb_stb_i,
+    input logic                   wb_we_i,
+    input logic [           31:0] wb_dat_i,
+    input logic                   wb_ack_o,
+    input logic                   wb_err_o,
+    input logic                   host_side_effect,  // store request, RF write, command, W1C
+    input logic                   running,
+    input logic                   issue,
+    input logic                   d_fault,
+    input logic [STACK_PTR_W-1:0] stack_count,
+    input logic [            3:0] kp_row_o,
+    input logic [            5:0] debounce,
+    input logic                   key_valid_o,
+    input logic [            3:0] disp_com_o,
+    input logic                   tick,
+    input logic [ SCAN_CNT_W-1:0] div_count
+);
+
+  localparam logic [STACK_PTR_W-1:0] STACK_FULL = STACK_PTR_W'(STACK_DEPTH);
+  localparam logic [5:0] DEBOUNCE_FLOOR = 6'd1;
+  localparam logic [SCAN_CNT_W-1:0] DIV_COUNT_LIMIT = SCAN_CNT_W'(SCAN_DIV);
+  // wb_adr_i[11:10] of the program store window.
+  localparam logic [1:0] PAGE_PSTORE = 2'b00;
+
+  // The proofs' model of the transfers accepted, from the bus alone.
+  logic response;
+  logic model_accept;
+  logic store_read_now;
+  logic open_q;  // an accepted transfer has had no response yet
+  logic store_read_q;  // it was a program-store read
+  logic answered_q;  // the last accepted transfer has had its response
+
+  assign response = wb_ack_o | wb_err_o;
+  assign model_accept = wb_cyc_i & wb_stb_i & ~open_q & ~response & ~rst_i;
+  assign store_read_now = (wb_adr_i[11:10] == PAGE_PSTORE) && !wb_we_i;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      open_q <= 1'b0;
+      store_read_q <= 1'b0;
+      answered_q <= 1'b0;
+    end else if (model_accept) begin
+      open_q <= 1'b1;
+      store_read_q <= store_read_now;
+      answered_q <= 1'b0;
+    end else if (response) begin
+      open_q <= 1'b0;
+      answered_q <= 1'b1;
+    end
+  end
+
+  // The master the Wishbone proofs assume: a classic one that holds its request.
+  a_master_classic_hold :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      wb_cyc_i && wb_stb_i && !response |=> wb_cyc_i && wb_stb_i && $stable(
+      wb_adr_i
+  ) && $stable(
+      wb_sel_i
+  ) && $stable(
+      wb_we_i
+  ) && (!wb_we_i || $stable(
+      wb_dat_i
+  )))
+  else $error("Wishbone master changed a request before its response");
+
+  a_wb_ack_err_exclusive :
+  assert property (@(posedge clk_i) disable iff (rst_i) !(wb_ack_o && wb_err_o))
+  else $error("ACK and ERR together");
+
+  a_wb_one_response :
+  assert property (@(posedge clk_i) disable iff (rst_i) response |-> !answered_q)
+  else $error("second response to one accepted transfer");
+
+  a_wb_response_needs_transfer :
+  assert property (@(posedge clk_i) disable iff (rst_i) response |-> $past(
+      model_accept
+  ) || (wb_ack_o && store_read_q && $past(
+      model_accept, 2
+  )))
+  else $error("response without a transfer accepted one clock (store read: two) before");
+
+  a_wb_response_in_time :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      model_accept && !store_read_now |=> response)
+  else $error("no response one clock after an accepted transfer");
+
+  a_wb_store_read_in_time :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      model_accept && store_read_now ##1 !response |=> wb_ack_o)
+  else $error("no ACK two clocks after an accepted program-store read");
+
+  a_wb_err_no_side_effect :
+  assert property (@(posedge clk_i) disable iff (rst_i) host_side_effect |=> !wb_err_o)
+  else $error("ERR for a transfer that wrote, commanded or cleared");
+
+  a_useq_no_issue_halted :
+  assert property (@(posedge clk_i) disable iff (rst_i) !running |-> !issue)
+  else $error("issue while halted");
+
+  a_useq_no_issue_on_fault :
+  assert property (@(posedge clk_i) disable iff (rst_i) d_fault |-> !issue)
+  else $error("a faulting D instruction issued");
+
+  a_useq_stack_count_max :
+  assert property (@(posedge clk_i) disable iff (rst_i) stack_count <= STACK_FULL)
+  else $error("return stack holds more than four entries");
+
+  a_useq_fault_halts :
+  assert property (@(posedge clk_i) disable iff (rst_i) d_fault && running |=> !running)
+  else $error("RUNNING still set the clock after a fault");
+
+  a_keypad_rows_one_cold :
+  assert property (@(posedge clk_i) disable iff (rst_i) $onehot(~kp_row_o))
+  else $error("kp_row_o is not one-cold");
+
+  // 63, the top of the range, is the 6-bit count's full scale: only the floor can break.
+  a_keypad_debounce_range :
+  assert property (@(posedge clk_i) disable iff (rst_i) debounce >= DEBOUNCE_FLOOR)
+  else $error("debounce count left 1..63");
+
+  a_keypad_key_valid_one_clock :
+  assert property (@(posedge clk_i) disable iff (rst_i) key_valid_o |=> !key_valid_o)
+  else $error("key_valid_o longer than one clock");
+
+  a_display_com_one_cold :
+  assert property (@(posedge clk_i) disable iff (rst_i) $onehot(~disp_com_o))
+  else $error("disp_com_o is not one-cold");
+
+  a_scan_tick_not_consecutive :
+  assert property (@(posedge clk_i) disable iff (rst_i) tick |=> !tick)
+  else $error("scan tick in two consecutive clocks");
+
+  a_scan_tick_count_below :
+  assert property (@(posedge clk_i) disable iff (rst_i) div_count < DIV_COUNT_LIMIT)
+  else $error("scan divider count reached SCAN_DIV");
+
+endmodule
