@@ -301,7 +301,7 @@ module pcalc_exec
       .b_bad_o(alu_b_bad)
   );
 
-  // The result format is for the display path, and operands were checked in D.
+  // Unused here: DSPS takes the sign digit from the sign register, and D checked operands.
   logic unused_alu_outputs;
   assign unused_alu_outputs = ^{alu_formatted, alu_a_bad, alu_b_bad};
 

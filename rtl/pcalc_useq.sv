@@ -15,16 +15,16 @@ module pcalc_useq
     pcalc_key_if.seq key
 );
 
-  localparam logic [DIGIT_W-1:0] DIGIT_MAX_BCD = 4'd9;
-  localparam logic [DIGIT_W-1:0] DIGIT_ZERO = 4'd0;
-  localparam logic [DIGIT_W-1:0] DIGIT_ONE = 4'd1;
+  localparam logic [DIGIT_W-1:0] DIGIT_MAX_BCD = DIGIT_W'(9);
+  localparam logic [DIGIT_W-1:0] DIGIT_ZERO = '0;
+  localparam logic [DIGIT_W-1:0] DIGIT_ONE = DIGIT_W'(1);
   localparam logic [LC_W-1:0] LC_ZERO = '0;
-  localparam logic [LC_W-1:0] LC_ONE = 8'd1;
+  localparam logic [LC_W-1:0] LC_ONE = LC_W'(1);
   localparam logic [STACK_PTR_W-1:0] STACK_EMPTY = '0;
   localparam logic [STACK_PTR_W-1:0] STACK_FULL = STACK_PTR_W'(STACK_DEPTH);
-  localparam logic [STACK_PTR_W-1:0] STACK_ONE = 3'd1;
-  localparam logic [PC_W-1:0] PC_ONE = 8'd1;
-  localparam logic [1:0] RSVD_ZERO = 2'b00;
+  localparam logic [STACK_PTR_W-1:0] STACK_ONE = STACK_PTR_W'(1);
+  localparam logic [PC_W-1:0] PC_ONE = PC_W'(1);
+  localparam logic [RSVD_MSB-RSVD_LSB:0] RSVD_ZERO = '0;
 
   localparam logic [LC_W-1:0] LC_DIGITS_VALUE = LC_W'(DIGITS);
 
@@ -58,10 +58,10 @@ module pcalc_useq
   // D: decode of the instruction register (the program store's output).
   // ---------------------------------------------------------------------------------------
   logic [INSTR_W-1:0] instr;
-  logic [4:0] op_field;
-  logic [3:0] cnt_field;
-  logic [2:0] next_field;
-  logic [3:0] cond_field;
+  logic [OP_MSB-OP_LSB:0] op_field;
+  logic [CNT_MSB-CNT_LSB:0] cnt_field;
+  logic [NEXT_MSB-NEXT_LSB:0] next_field;
+  logic [COND_MSB-COND_LSB:0] cond_field;
   logic [PC_W-1:0] target;
   logic [DIGIT_W-1:0] imm_digit;
   op_e op;

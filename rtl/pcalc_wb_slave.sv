@@ -114,10 +114,8 @@ module pcalc_wb_slave
   assign ctrl.stop = command_write & stop_bit & ctrl.running;
   // START takes its entry address from the same write, whatever the byte selects.
   assign ctrl.entry = wb_dat_i[CSR_PC_MSB:CSR_PC_LSB];
-  // START clears every halt cause as well; it acts only while halted, when no cause can
-  // be set at the same edge, so the two clears never race a new cause.
-  assign ctrl.cause_clear = ({CAUSE_W{w1c_write}} & wb_dat_i[CSR_CAUSE_LSB+:CAUSE_W])
-                          | {CAUSE_W{ctrl.start}};
+  // Write-one-to-clear of the halt causes; START clears them in the sequencer, their owner.
+  assign ctrl.cause_clear = {CAUSE_W{w1c_write}} & wb_dat_i[CSR_CAUSE_LSB+:CAUSE_W];
   assign key.overrun_clear = w1c_write & wb_dat_i[CSR_KEY_OVERRUN];
 
   // CSR read view.
