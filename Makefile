@@ -25,9 +25,10 @@ VERILATOR_RUN_FLAGS := +verilator+rand+reset+2
 TESTS :=
 -include $(sort $(wildcard tests/*/test.mk flow/*.mk))
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab clean $(TESTS)
+.PHONY: all lint lint-verilator lint-slang lint-format test elab coverage formal mutants clean \
+  $(TESTS)
 
-all: lint test elab
+all: lint test elab coverage formal mutants
 
 lint: lint-verilator lint-slang lint-format
 

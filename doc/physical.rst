@@ -28,17 +28,24 @@ Port delays
 Every port but the clock has a delay of 500 ps, a fifth of the period, reset and the
 keypad columns included:
 
-============================= ========= ===================================================
-ports                         delay     why
-============================= ========= ===================================================
-``wb_*`` inputs, ``rst_i``    500 ps in the Wishbone master and the reset source are flops
-                                        in the same clock domain; 500 ps covers their
-                                        clock to output and the wiring to the block
-``kp_col_i``                  500 ps in asynchronous, but its only load is the first
-                                        synchronizer flop, so it is timed, not excepted
-all outputs                   500 ps out every output is a flop; 500 ps covers the wiring and
-                                        the receiving flop's setup
-============================= ========= ===================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 25 12 63
+
+   * - ports
+     - delay
+     - why
+   * - ``wb_*`` inputs, ``rst_i``
+     - 500 ps in
+     - the Wishbone master and the reset source are flops in the same clock domain; 500 ps
+       covers their clock to output and the wiring to the block
+   * - ``kp_col_i``
+     - 500 ps in
+     - asynchronous, but its only load is the first synchronizer flop, so it is timed, not
+       excepted
+   * - all outputs
+     - 500 ps out
+     - every output is a flop; 500 ps covers the wiring and the receiving flop's setup
 
 Inside the block the Wishbone inputs keep the remaining 2000 ps: the slave's command
 strobes, program-store request and register-file write enables are combinational in the
@@ -89,10 +96,30 @@ What has been run
 * Yosys with ``read_slang``, the macro define and the macro's Liberty view read as a black
   box: the whole design elaborates at DIGITS = 16 with one ``fakeram7_256x32`` instance and
   passes ``check -assert``.
-* ``make pnr`` once, at DIGITS = 16, not to completion: synthesis (11,658 cells, 1,690 um^2
-  with the macro), floorplan and the first placement steps finished. At the floorplan,
-  before placement and with ideal clocks and no wiring, the worst setup slack at the
-  slow corner was +1142 ps, on the designed critical path (execute stage to the program
-  store address), and the worst hold slack +36 ps.
-* Not yet run: a completed layout, its routed timing at both corners, the router's DRC
-  count, and the gate-level simulation of the synthesized netlist.
+* ``make pnr`` at DIGITS = 16, to the end: synthesis (11,658 cells), floorplan,
+  placement, clock-tree synthesis, global and detailed route and the finishing reports.
+  The run used the RTL before two later edits that move no path named here (the
+  Wishbone slave no longer repeats START's cause clear, which the sequencer makes
+  itself; the sequencer's constants take their widths from the package). Figures from
+  the flow's reports, with placement, global-route and, at the end, extracted parasitics:
+
+  ================ ==================== =================== ==========================
+  stage            worst setup slack WC worst hold slack BC violations
+  ================ ==================== =================== ==========================
+  floorplan        +1142 ps             +36 ps              0
+  clock tree       +637 ps              +45 ps              0 setup, 0 hold
+  global route     +565 ps              +40 ps              0 setup, 0 hold
+  finish (routed)  +625 ps              +32 ps              0 setup, 0 hold
+  ================ ==================== =================== ==========================
+
+  Routed: every net routed, 0 router DRC violations after the last iteration, no antenna
+  violations, design area 1,710 um^2 at 33% utilisation of the 72 x 72 um core. The
+  minimum period is 1875 ps (533 MHz) against the 2500 ps target. The worst setup path
+  starts at the execute stage's operation register, runs through the ALU's subtraction
+  (N of a SUBX, which decides its register write), the D-stage forwarding select of rs,
+  the DC_RS0 digit and its zero test, the condition and the next-PC select, and ends at
+  the program store's address pin: a longer variant of the designed critical path. The
+  worst hold path is the PC register to the macro, at the fast corner.
+* Not yet run: the gate-level simulation of the synthesized netlist (one top-level test,
+  and leaving reset from X in Icarus with every control output known), and a layout at
+  DIGITS = 3 or 12.

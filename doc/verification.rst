@@ -415,3 +415,264 @@ LC, DC and the return stack directly (only through their effects), the display r
 (the display tests cover it), keys arriving while running, reset during a program and IRQ_EN
 changes.
 
+
+Formal proofs
+-------------
+
+``make formal`` (not part of ``make test``) runs SymbiYosys on one harness per unit in
+``tests/formal/``: the unit with its interfaces, every input of every other side free, and
+a property module bound into the unit. Each property is its own sby task, proved with
+``mode prove`` and the ``abc pdr`` engine, so a pass is an unbounded proof from reset (pdr
+finds the inductive invariant itself; there is no depth bound). Each task prints ``PASS
+formal.<unit>.<property>`` or ``FAIL`` with the failing assertion; a counterexample, an
+undecided proof (``UNKNOWN``), a time-out (120 s per task) or a tool error fails, and the
+target exits non-zero. Work folders are ``build/formal/<unit>_<property>``; the whole run
+takes 10 to 20 s on this machine.
+
+Yosys reads the design through ``read_slang``, which takes only immediate assertions or a
+one-expression ``assert property``, so each formal property is one expression over the
+unit's signals and a few history registers in the property module (for example the
+previous ``key_valid_o``). A one-bit register that starts at 0, the only initial value in
+these files, makes the solver start in reset; after that ``rst_i`` is free, so reset in
+operation is covered. Properties are checked outside reset, as ``disable iff (rst_i)``.
+
+=========== ======================================================================= ==========
+harness     free inputs and assumptions                                             parameters
+=========== ======================================================================= ==========
+wb_slave    the bus, RUNNING, PC, causes, flags, store, register-file and key read  none
+            data; assumed: a classic master holds CYC, STB, ADR, WE and SEL (and
+            DAT on a write) unchanged from the strobe through its response
+useq        host commands, the instruction word (any program), the execute unit's   DIGITS 12
+            operand checks, forwarded flags and X negative, KEY_AVAIL; nothing
+            assumed
+keypad      the tick (in any clock, not only every SCAN_DIV-th), columns, take and  none
+            overrun clear; nothing assumed
+display     the tick (any clock), display writes; nothing assumed                   none
+scan_tick   no inputs but reset                                                     SCAN_DIV
+                                                                                    16, 3686,
+                                                                                    1048575
+=========== ======================================================================= ==========
+
+Free inputs make each proof hold for more than the block can do (commands in any run state,
+ticks back to back), so a pass covers every use at the top level. The Wishbone properties
+follow a model of the transfers that reads the bus alone: a strobe is accepted when none is
+open and no response is on the bus; it stays open until its response.
+
+=================================== =====================================================
+property                            meaning
+=================================== =====================================================
+wb_slave.ack_err_exclusive          ACK and ERR never together
+wb_slave.one_response               no second response before the next acceptance
+wb_slave.response_needs_transfer    a response only one clock after an acceptance, or an
+                                    ACK two clocks after a program-store read
+wb_slave.response_in_time           no accepted transfer is left without its response
+                                    past that clock
+wb_slave.err_no_side_effect         no ERR for a transfer that made a store request, a
+                                    register-file write, a CSR write, a command strobe,
+                                    a cause clear or a key overrun clear
+useq.no_issue_halted                no issue while RUNNING is low
+useq.no_issue_on_fault              a faulting or trapping D instruction never issues
+useq.stack_count_max                the return stack never holds more than 4 entries
+useq.fault_halts                    RUNNING is low the clock after a fault while running
+keypad.rows_one_cold                kp_row_o has exactly one line low
+keypad.debounce_range               the debounce count stays within 1..63
+keypad.key_valid_one_clock          key_valid_o is never high two clocks running
+display.com_one_cold                disp_com_o has exactly one line low
+scan_tick.tick_not_consecutive_divN no tick in two consecutive clocks, at SCAN_DIV N
+scan_tick.div_count_below_divN      the divider count stays below SCAN_DIV N
+=================================== =====================================================
+
+The proofs use these internal names besides the ports and interfaces: ``d_fault`` and
+``stack_count`` in ``pcalc_useq``, ``debounce_q`` (the 6-bit debounce count) in
+``pcalc_keypad``, ``div_count_q`` (the 20-bit divider count) in ``pcalc_scan_tick`` and
+``csr_write`` (an accepted CSR write) in ``pcalc_wb_slave``. The debounce count's upper
+bound, 63, is its 6-bit full scale, so only the floor of 1 can be broken.
+
+The same properties are written again as concurrent assertions in
+``tests/checkers/pcalc_formal_twins.sv`` (``|->``, ``|=>``, ``##1``, ``$past``), bound into
+``pundit_calc`` by ``pcalc_formal_twins_bind.sv``, so every top-level test checks them on
+the real block in Verilator. The twins also assert the formal master assumption on the
+harness's Wishbone model, and split the response time in two (one clock after acceptance,
+and the ACK two clocks after a program-store read with no ERR).
+
+Coverage
+--------
+
+``make coverage`` (not part of ``make test``) rebuilds the tests above with Verilator's
+``--coverage-line --coverage-user`` into ``build/coverage/``: the top-level binary at
+DIGITS = 3, 12 and 16 (SCAN_DIV = 40, every bound checker), ``pcalc_alu`` at the same
+widths and the scan bench, from the same sources, flags and seeds. It runs every test as
+``make test`` does, merges the data with ``verilator_coverage`` (``merged.dat``, its lcov
+form ``merged.info`` and annotated sources in ``annotated/``) and judges it with
+``tests/coverage/cov_report.py``, which writes ``report.txt`` and prints one line::
+
+   PASS coverage lines=NN.N% branches=NN.N% cover_points=H/T
+
+or ``FAIL coverage ...`` with the misses as ``file:line``. It fails when RTL line or branch
+coverage is under 90%, a cover point is not hit, any run exits non-zero, or the data cannot
+be read.
+
+What is counted: ``rtl/*.sv`` only. A line is one of ``verilator_coverage``'s lcov line
+records (a statement line in a procedural block, hit when any point on it is); a branch is
+one arm of an ``if``/``else``, a ``case`` item or a ``?:``, summed over instances, widths and
+benches. Continuous assignments without ``?:`` carry no point, and toggle and expression
+coverage are not measured. The ASAP7 macro branch of the RAM wrapper is not compiled in
+simulation, so it has no points and needs no exclusion.
+
+Exclusions are listed in ``tests/coverage/exclusions.txt``, one line each as ``file | text
+on the source line | reason``, for code that cannot be reached by design. The report fails
+on an entry that matches no point and on an excluded point that was hit. The list is empty:
+no point needed one.
+
+Cover points (``tests/checkers/pcalc_cover_points.sv``, bound into ``pundit_calc`` by
+``pcalc_cover_bind.sv``) are ``cover property`` statements; their counts are read from the
+coverage data, as Verilator's covergroup ``get_coverage()`` returns 0. The condition outcome
+and the LC zero test come from the sequencer's own decode (``u_useq.cond_true``,
+``u_useq.lc_zero_after``); everything else from the interfaces and ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - cover points
+     - event
+   * - ``c_op_*`` (25)
+     - each data operation issued
+   * - ``c_next_cont``, ``c_next_*_taken``, ``c_next_*_not_taken``, ``c_next_tw_*`` (14)
+     - CONT issued; BR, CALL, RET, HALT and TRAP each with COND true and false (a taken TRAP is seen in D, as it never issues); TW exit on LC = 0, repeat, and go to TARGET
+   * - ``c_cond_*`` (25)
+     - ALWAYS true, each other condition true and false at an issued instruction whose NEXT is not CONT
+   * - ``c_cause_*`` (5)
+     - each halt cause bit rising: DONE, INVALID, DIV_ZERO, BAD_OPCODE, STOPPED
+   * - ``c_stack_overflow``, ``c_stack_underflow``
+     - a taken CALL with four entries, a taken RET with none
+   * - ``c_cmd_*`` (4)
+     - START, STEP, CONTINUE and STOP strobes reaching the sequencer
+   * - ``c_reset_while_running``, ``c_irq``
+     - reset while the sequencer runs; irq_o rising
+   * - ``c_err_*`` (6)
+     - ERR for an unmapped address, a reserved register-file word, a program-store write and read while running, a partial-select program-store write, a register-file write while running
+   * - ``c_block_write``, ``c_block_read``, ``c_block_pstore_read``
+     - a strobe held through an ACK and acknowledged after one wait state (write; register-file or CSR read) or two (program-store read)
+   * - ``c_key_accepted``, ``c_key_overrun``, ``c_key_taken``, ``c_display_write``
+     - key_valid_o; KEY_OVERRUN rising; a take of an available key; a display register write
+
+Last run (all three widths, all benches; 3.5 minutes from a clean ``build/coverage/`` on a
+shared machine with two builds at a time, 35 s when only the runs repeat): lines 526/526
+(100.0%), branches 134/134 (100.0%), cover points 90/90, no exclusion, every run passed.
+Per file the line and branch figures are in ``report.txt``. Full coverage here says that
+every statement and arm ran, not that every combination was checked; the checks themselves
+are the tests' and the checkers'.
+
+Each property was seen to fail on a planted one-line fault, one per run, in a copy of the RTL
+kept outside the repository: the formal task with a counterexample, and its twin in a
+DIGITS = 12 top-level build (named tests) with an assertion failure.
+
+======================================== ==============================================
+property                                 planted fault
+======================================== ==============================================
+wb_slave.ack_err_exclusive               ``wb_err_o`` also set by ``pstore_read_pending``
+wb_slave.one_response                    ``wb_ack_o <= grant | pstore_read_pending``
+                                         (a store read acknowledged twice)
+wb_slave.response_needs_transfer         ``accept`` without ``wb_cyc_i``
+wb_slave.response_in_time                no ERR for a refused write
+(twin only: store read ACK)              ``pstore_read_pending`` never set
+wb_slave.err_no_side_effect              ``rf.we`` from ``accept`` instead of ``grant``
+useq.no_issue_halted                     D stays valid after a taken HALT
+useq.no_issue_on_fault                   ``d_issue`` ignores ``d_fault``
+useq.stack_count_max                     overflow tested at 5 entries instead of 4
+useq.fault_halts                         ``run_end`` ignores ``d_fault``
+keypad.rows_one_cold                     row 0 also driven with every other row
+keypad.debounce_range                    the count holds at 0 instead of 1
+keypad.key_valid_one_clock               ``key_valid_o`` while the count rests at 2
+display.com_one_cold                     two commons low at once
+scan_tick.tick_not_consecutive_div16     tick loaded on count >= SCAN_DIV - 2
+scan_tick.div_count_below_div16          tick loaded one count late
+(twin only: classic master)              harness data flipped every clock of a write
+======================================== ==============================================
+
+Not covered: the proofs are per unit, not of the whole block; the program store, the
+execute unit, the register file and the arithmetic unit have no formal properties here
+(their behaviour is the simulation tests'); the keypad and display proofs do not tie the
+tick to the divider, and the Wishbone proofs do not tie RUNNING to the sequencer.
+
+Mutants
+-------
+
+``make mutants`` (not part of ``make test``) checks that the tests catch real faults. Its
+table, ``tests/mutants/mutants.tsv``, holds 30 deliberate one-line faults; each is applied
+to a copy of the tree in ``build/mutants/<id>/``, never to the RTL itself, and the test the
+table names is run on that copy. The lines were drawn once with ``shuf`` from a fixed
+random source, 15 from the 391 statement lines of control logic and 15 from the 237 of
+datapath across ``rtl/*.sv``; the table's header gives the commands, and
+``tests/mutants/run_mutants.py --candidates`` lists the candidates with their class.
+
+===================== ====================================================================
+column                meaning
+===================== ====================================================================
+id                    ``cNN`` control, ``dNN``                           datapath
+file, line            the drawn line; its text must still match exactly
+old, new              the whole line without its indent, before and after the fault
+test                  ``test-alu`` or ``test-scan`` (the make target), or ``top:NAME``: the
+                      top-level binary at DIGITS = 12 with ``--test NAME``
+result                ``killed``, or ``equivalent`` or ``waived`` with the reason
+===================== ====================================================================
+
+The runner (``run_mutants.py``) copies the tree, checks and replaces the line, builds and
+runs the test, six mutants at a time with two compile jobs each. It first runs every named
+test on an unmutated copy, which must pass. A mutant is killed when its test fails, a bound
+assertion or a watchdog included; a build error, a line that no longer matches or a
+time-out (10 minutes) is a failure of the set-up, never a kill. An ``equivalent`` mutant
+must survive its test and be proved equal to the RTL by ``eqy`` at the unit's ports, at
+DIGITS = 3 and 16. The target prints one ``PASS``/``FAIL mutants.<id>`` line each, then
+``PASS mutants killed=K/30 waived=W equivalent=E``, or ``FAIL mutants`` with the survivors
+and failed set-ups, and fails on any survivor that is neither proved nor waived (at most
+two may be), or any set-up failure. Outcomes go to ``build/mutants/results.tsv``.
+
+The drawn lines fell in the ALU (11), execute stage (8), sequencer (4), Wishbone slave (6)
+and display table (1); none in the keypad, scan tick, register file or program store.
+Results of the run recorded here:
+
+==== ===================================== ============================= =================
+id   fault                                 caught by                     result
+==== ===================================== ============================= =================
+c01  ALU decode: a not used by default     ``test-alu``                  killed
+c02  ALU decode on a constant op           ``test-alu``                  killed
+c03  SUBX without the negative fix         ``test-alu``                  killed
+c04  ADDX decoded as SUBX                  ``every_data_operation``      killed
+c05  SLD writes no second word             ``every_data_operation``      killed
+c06  DSPS/DSPD never write the display     ``scan_top_display``          killed
+c07  stack faults dropped from BAD_OPCODE  ``every_fault``               killed
+c08  STOP accepted whenever running        ``step_stop_continue``        killed
+c09  faulting D instruction enters X       ``every_fault``               killed
+c10  rd index taken from the rs field      ``every_data_operation``      killed
+c11  CSR refused as unmapped               ``csr_fields_w1c_irq``        killed
+c12  program-store read allowed running    ``wishbone_err_cases``        killed
+c13  partial-select store reads refused    ``pstore_read_any_select``    killed (new test)
+c14  CONTINUE bit read from STEP           ``step_stop_continue``        killed
+c15  read-pending flag set by reset        ``csr_fields_w1c_irq``        killed
+d01  X always in the adder's top digit     ``test-alu``                  killed
+d02  adder b from a                        ``test-alu``                  killed
+d03  carry candidates swapped              ``test-alu``                  killed
+d04  x_o from the sum for every operation  ``test-alu``                  killed
+d05  N from the decode, not the result     ``test-alu``                  killed
+d06  negative sign code positive           ``test-alu``                  killed
+d07  9's complement dropped                ``test-alu``                  killed
+d08  digit propagate as sum >= 9           (survives)                    equivalent (eqy)
+d09  prefix pass-through gen from prop     ``test-alu``                  killed
+d10  segment code of 2 shows 3             ``test-scan``                 killed
+d11  non-BCD check never true              ``every_fault``               killed
+d12  DC_RS1 reads rs digit 0               ``every_counter_operation``   killed
+d13  CLR loads rs, not 0                   ``every_data_operation``      killed
+d14  SLD shifts in IMM, not DC             ``every_data_operation``      killed
+d15  CSR KEY_OVERRUN shows KEY_AVAIL       ``scan_top_keys``             killed
+==== ===================================== ============================= =================
+
+c13 survived the first run: the bus model reads with all four byte selects, so no test
+read the program store with fewer. ``pstore_read_any_select``
+(``tests/top/test_mutant_kills.cpp``) drives the pins with a master of its own and reads a
+stored word with nine select patterns, expecting ACK, the word and two wait states, as the
+host section requires. d08 is a true equivalent: a digit sum of 10 or more already
+generates, so "sum >= 9" is propagate or generate, an inclusive propagate that gives every
+lookahead carry unchanged; ``eqy`` proves all of ``pcalc_alu``'s outputs equal. No mutant is
+waived.

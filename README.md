@@ -29,6 +29,16 @@ keyboard scan and display circuits*; they are not part of this repository.
 - Faults halt with their own cause and nothing committed: non-BCD operand (INVALID),
   undefined encoding (BAD_OPCODE), taken TRAP (DIV_ZERO). Wishbone ERR answers every
   refused access with no side effect.
+- `make coverage`: 100% of the RTL's Verilator line and branch points (526 lines, 134
+  branches, no exclusions) and all 90 cover points of the test plan.
+- `make formal`: 19 unbounded SymbiYosys proofs of control properties of the Wishbone
+  slave, sequencer, keypad, display and scan tick, each also a concurrent assertion in
+  every Verilator test build.
+- `make pnr` (outside the per-landing checks) routes the block at DIGITS = 16 on ASAP7
+  with 0 DRC violations and positive setup (+625 ps, slow corner) and hold (+32 ps, fast
+  corner) slack at 400 MHz.
+- `make mutants`: 30 one-line RTL faults (deliberate test bugs, applied to copies), 29
+  killed by their tests and one proved equivalent with eqy.
 
 ## Layout
 
@@ -46,7 +56,7 @@ keyboard scan and display circuits*; they are not part of this repository.
 
 ## Test command
 
-    make lint test elab
+    make lint test elab coverage formal mutants
 
 - `lint`: Verilator `-Wall` and slang on the whole design and checkers at DIGITS 3, 12
   and 16, and Verible's format check.
@@ -54,19 +64,34 @@ keyboard scan and display circuits*; they are not part of this repository.
   from random initial state on named seeds.
 - `elab`: Yosys (`read_slang`) elaborates `pundit_calc` at the three widths and finds no
   latch, combinational loop, undriven or multiply driven net.
+- `coverage`, `formal`, `mutants`: as listed under "What works"; each fails on any miss,
+  unparsed report, undecided proof or surviving mutant.
 
 `.ci/run` runs the command above and ends with a `N passed, N failed` line. Tools used:
-Verilator 5.052, Yosys with `read_slang`, slang, Verible, g++, GNU make and Python 3 (its
-standard library only). Outside the per-landing checks: `make pnr` (OpenROAD flow scripts
-in `$FLOW_HOME`) and `make alu-depth`.
+Verilator 5.052 (with `verilator_coverage`), Yosys with `read_slang`, SymbiYosys with
+abc pdr, eqy, slang, Verible, g++, GNU make and Python 3 (its standard library only).
+Outside the per-landing checks: `make pnr` (OpenROAD flow scripts in `$FLOW_HOME`) and
+`make alu-depth`.
 
 ## Known issues
 
-- Coverage, formal proofs and the mutant table are not built yet.
-- No layout has finished: `make pnr` has been started but no routed timing, DRC or
-  gate-level result exists, so the 400 MHz target at ASAP7's slow corner is not yet shown.
-  The ALU's depth is given only as a generic-gate count (`make alu-depth`).
+- The gate-level test of the synthesized netlist has not been run. `make pnr` at
+  DIGITS = 16 routed the block with 0 DRC violations, +625 ps setup slack at the slow
+  corner and +32 ps hold slack at the fast corner (`doc/physical.rst`), on the RTL before
+  two later edits that move no path named there; it is not part of the per-landing checks.
+- The platform's simulation model of `fakeram7_256x32` ORs write data into the old word,
+  so it cannot serve the gate-level simulation; a model of the macro's own is needed.
 - Program-store reads take two wait states, not one: `wb_dat_o` comes from a flop and the
   one-port RAM returns data the clock after its address.
-- The platform's simulation model of `fakeram7_256x32` ORs write data into the old word,
-  so it is not usable for gate-level simulation; a model of its own is needed for that.
+- The Wishbone slave assumes a classic master that holds its request until the response:
+  a master that drops CYC during a program-store read still receives its ACK.
+- Coverage counts Verilator's line and branch points only (statements in procedural
+  blocks and the arms of if, case and ?:); continuous assignments without a ?: and toggle
+  or expression coverage are not measured.
+- The formal proofs are per unit: the program store, execute stage, register file and
+  arithmetic unit have none, and the tick and RUNNING are free inputs in the proofs of the
+  units they feed.
+- The one draw of mutant lines put none in the keypad, scan tick, register file or
+  program store.
+- The keypad plant is ideal: ghost keys of the switch matrix and synchronizer
+  metastability are not modelled.
