@@ -120,6 +120,82 @@ What has been run
   the DC_RS0 digit and its zero test, the condition and the next-PC select, and ends at
   the program store's address pin: a longer variant of the designed critical path. The
   worst hold path is the PC register to the macro, at the fast corner.
-* Not yet run: the gate-level simulation of the synthesized netlist (one top-level test,
-  and leaving reset from X in Icarus with every control output known), and a layout at
-  DIGITS = 3 or 12.
+* Not yet run: a layout at DIGITS = 3 or 12.
+
+Gate-level simulation
+---------------------
+
+``make gls`` runs the flow's synthesized netlist in Icarus Verilog on the platform's
+standard-cell models (``*RVT*.v`` and ``empty.v`` from the platform's ``verilog/stdcell``
+folder, read where the flow installs them) and on ``flow/gls/fakeram7_256x32.sv``, a model
+of the program-store macro of our own. Like ``make pnr`` it is not a per-landing check. It
+takes ``results/asap7/pundit_calc/base/1_synth.v`` from ``PNR_DIR`` (default
+``build/pnr``), or ``1_2_yosys.v`` where the flow writes the synthesized netlist under that
+name; ``GLS_NETLIST`` names any other netlist, the routed ``6_final.v`` for one. The bench
+is built for DIGITS = 16, the flow's width (``GLS_DIGITS`` must match ``PCALC_DIGITS``). A
+missing netlist, cell library or simulator is a FAIL, as is a run that stops before its
+summary line.
+
+The macro model has the macro's ports and read timing: a write replaces the word and
+returns its old contents, and the output is X after an edge at which ``ce_in`` is low. A
+write that is enabled by an unknown ``ce_in`` or ``we_in``, or that goes to an unknown
+address, sets every word it could have written to X and prints a line, so an X in the
+netlist's RAM controls shows up as spoilt program words rather than passing unseen.
+
+Icarus starts every flop and every RAM word at X. Expected values come from the
+specification and from integer arithmetic in the bench, never from the design:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - check
+     - what must hold
+   * - ``reset_known``
+     - ``rst_i`` high for 4 clocks with CYC and STB low, the keypad columns released and
+       every other bus input X; then ``wb_ack_o``, ``wb_err_o``, ``irq_o``,
+       ``key_valid_o``, ``kp_row_o``, ``disp_com_o``, ``disp_seg_o`` and ``key_code_o`` are
+       known at the end of reset and at every clock of 64 idle clocks after it
+   * - ``pstore_load``
+     - the multiply program's image, ``tests/ucode/mul.hex``, written over Wishbone and
+       read back word for word (the two-wait-state read)
+   * - ``mul_nines``, ``mul_digits``, ``mul_short``
+     - the multiply program from entry 0 (START with IRQ_EN) on 9999999999999999 x
+       9999999999999999, 3141592653589793 x 2718281828459045 and 1234567890123456 x 5:
+       R1 and R2 hold the low and high halves of the product, R0 and the untouched R3..R7
+       keep their values, the CSR reads PC 4, DONE as the only cause, IRQ_EN, C = 0,
+       N = 0, Z set exactly when the high half is zero, RUNNING, KEY_AVAIL and
+       KEY_OVERRUN clear and a known key code (its reset value is not the
+       specification's); the clocks with RUNNING high, timed by ``irq_o``, are at most
+       10*DIGITS+8
+   * - ``err_running``
+     - while ``mul_nines`` runs, a program-store write, a program-store read and a
+       register-file write each end with ERR and read data 0, and RUNNING is still set
+       after them; afterwards every program word and R7 are unchanged
+   * - ``err_unmapped``
+     - reads and writes at 0x440 (reserved) and 0xC00 end with ERR and read data 0
+   * - ``control_known``
+     - every control output above is known at every clock from the end of reset to the
+       end of the run, and ACK and ERR are never high together
+
+The simulation has no delays: it checks the netlist's logic and its reset, not its
+timing, which is the timing reports' job. It does not exercise the keypad or the display
+beyond their reset values, and runs one micro-program at one width.
+
+What has been run:
+
+* ``make gls`` on the synthesized netlist (11,971 cells) of a ``make pnr`` run of the
+  RTL as it stands: every check passes. The multiplies took 163, 93 and 24 clocks
+  with RUNNING high against the limit of 168. Compiling and simulating take about 4 s
+  together.
+* The same on the synthesized netlist of the earlier layout run described above (11,658
+  cells) and on that run's routed ``6_final.v``: every check passes, with the same cycle
+  counts.
+* To see that the bench can fail, three faults were made once in copies in the build
+  folder, on the current run's netlist, and each run against it: the ``irq_o`` flop's
+  D input tied to its own output, so reset never reaches it (``reset_known``, the
+  multiplies and ``control_known`` fail), one XNOR2 cell changed to XOR2 (the
+  multiplies and ``err_running`` fail), and the macro model
+  changed to OR the write data into the old word as the platform's model does
+  (``pstore_load``, the multiplies, ``err_running`` and ``control_known`` fail). With
+  one clock of reset instead of four every check still passes.

@@ -36,7 +36,9 @@ keyboard scan and display circuits*; they are not part of this repository.
   every Verilator test build.
 - `make pnr` (outside the per-landing checks) routes the block at DIGITS = 16 on ASAP7
   with 0 DRC violations and positive setup (+625 ps, slow corner) and hold (+32 ps, fast
-  corner) slack at 400 MHz.
+  corner) slack at 400 MHz; `make gls` (also outside them) runs its synthesized netlist
+  in Icarus from X: every control output is known after reset, and multiplies and ERR
+  cases over Wishbone give the expected results.
 - `make mutants`: 30 one-line RTL faults (deliberate test bugs, applied to copies), 29
   killed by their tests and one proved equivalent with eqy.
 
@@ -70,17 +72,11 @@ keyboard scan and display circuits*; they are not part of this repository.
 `.ci/run` runs the command above and ends with a `N passed, N failed` line. Tools used:
 Verilator 5.052 (with `verilator_coverage`), Yosys with `read_slang`, SymbiYosys with
 abc pdr, eqy, slang, Verible, g++, GNU make and Python 3 (its standard library only).
-Outside the per-landing checks: `make pnr` (OpenROAD flow scripts in `$FLOW_HOME`) and
-`make alu-depth`.
+Outside the per-landing checks: `make pnr` (OpenROAD flow scripts in `$FLOW_HOME`), then
+`make gls` (Icarus on the flow's netlist), and `make alu-depth`.
 
 ## Known issues
 
-- The gate-level test of the synthesized netlist has not been run. `make pnr` at
-  DIGITS = 16 routed the block with 0 DRC violations, +625 ps setup slack at the slow
-  corner and +32 ps hold slack at the fast corner (`doc/physical.rst`), on the RTL before
-  two later edits that move no path named there; it is not part of the per-landing checks.
-- The platform's simulation model of `fakeram7_256x32` ORs write data into the old word,
-  so it cannot serve the gate-level simulation; a model of the macro's own is needed.
 - Program-store reads take two wait states, not one: `wb_dat_o` comes from a flop and the
   one-port RAM returns data the clock after its address.
 - The Wishbone slave assumes a classic master that holds its request until the response:
