@@ -1,6 +1,7 @@
 // Binds the concurrent twins of the formal properties into pundit_calc (test builds only),
 // on its flat ports, the fixed instance names and the units' internal names the proofs use.
 bind pundit_calc pcalc_formal_twins #(
+    .DIGITS  (DIGITS),
     .SCAN_DIV(SCAN_DIV)
 ) u_formal_twins (
     .clk_i(clk_i),
@@ -19,6 +20,20 @@ bind pundit_calc pcalc_formal_twins #(
     .running(ctrl_bus.running),
     .issue(issue_bus.issue),
     .d_fault(u_useq.d_fault),
+    .cause(ctrl_bus.cause),
+    .d_valid(issue_bus.d_valid),
+    .instr_fields(fetch_bus.instr[pcalc_pkg::INSTR_W-1:pcalc_pkg::RSVD_LSB]),
+    .instr_digit_imm(fetch_bus.instr[pcalc_pkg::DIGIT_W-1:0]),
+    .d_rd_bad(issue_bus.d_rd_bad),
+    .d_rs_bad(issue_bus.d_rs_bad),
+    .rd_idx_a(rf_bus.rd_idx_a),
+    .rd_data_a(rf_bus.rd_data_a),
+    .rd_idx_b(rf_bus.rd_idx_b),
+    .rd_data_b(rf_bus.rd_data_b),
+    .we_a(rf_bus.we_a),
+    .wr_idx_a(rf_bus.wr_idx_a),
+    .we_b(rf_bus.we_b),
+    .wr_idx_b(rf_bus.wr_idx_b),
     .stack_count(u_useq.stack_count),
     .kp_row_o(kp_row_o),
     .debounce(u_keypad.debounce_q),

@@ -1,6 +1,6 @@
 // pcalc_wb_checker: Wishbone B4 classic slave rules of the host interface at the top-level
 // ports: one registered response per accepted strobe, ACK and ERR exclusive, none without a
-// strobe, the specification's wait states, and zero read data with ERR.
+// strobe, the specification's wait states (ERR after exactly one), and zero read data with ERR.
 module pcalc_wb_checker (
     input logic        clk_i,
     input logic        rst_i,
@@ -13,7 +13,8 @@ module pcalc_wb_checker (
     input logic        wb_err_o
 );
 
-  // One wait state for every transfer; an acknowledged program-store read takes two.
+  // One wait state for every transfer; an acknowledged program-store read takes two. ERR
+  // always takes one, a refused program-store read included.
   localparam int WAIT_STATES = 1;
   localparam int WAIT_STATES_STORE_READ = 2;
   localparam int AGE_W = 2;
@@ -63,6 +64,10 @@ module pcalc_wb_checker (
   a_store_read_ack_two_waits :
   assert property (@(posedge clk_i) disable iff (rst_i)
       wb_ack_o && outstanding && store_read |-> age == AGE_W'(WAIT_STATES_STORE_READ));
+
+  a_err_one_wait :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      wb_err_o |-> outstanding && age == AGE_W'(WAIT_STATES));
 
   a_err_read_zero :
   assert property (@(posedge clk_i) disable iff (rst_i)

@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
-"""Judge merged Verilator coverage: RTL line and branch figures per file after exclusions,
-every cover point of the cover-point checker, and the exit codes of the runs behind them."""
+"""Judge merged Verilator coverage: RTL line and branch figures per file after exclusions, for
+every file of rtl/files.f (a file with no points must be listed as such in the exclusions,
+with a reason); every cover point of the cover-point checker, all of them labelled; and the
+exit codes of exactly the expected runs behind them."""
 import argparse
 import pathlib
 import re
@@ -12,6 +14,11 @@ VALUE_SEP = "\x02"
 POINT_RE = re.compile(r"^C '(.*)' (\d+)$")
 INFO_DA_RE = re.compile(r"^DA:(\d+),(\d+)")
 COVER_LABEL_RE = re.compile(r"^\s*(\w+)\s*:\s*\n\s*cover property", re.MULTILINE)
+COVER_ANY_RE = re.compile(r"\bcover\s+property\b")
+LINE_COMMENT_RE = re.compile(r"//[^\n]*")
+BLOCK_COMMENT_RE = re.compile(r"/\*.*?\*/", re.DOTALL)
+# The pattern field of an exclusion that declares a whole file free of coverage points.
+NO_POINTS = "no coverage points"
 
 
 class ReportError(Exception):
@@ -69,9 +76,28 @@ def read_exclusions(path):
     return exclusions
 
 
+def read_file_list(path):
+    """The RTL files of a Verilator -f list: one path a line, '#' comments."""
+    files = []
+    for text in pathlib.Path(path).read_text().splitlines():
+        text = text.strip()
+        if text and not text.startswith("#"):
+            files.append(text)
+    return files
+
+
+def cover_sources(path):
+    """(labels, count of every cover property) in a checker, comments removed."""
+    text = pathlib.Path(path).read_text()
+    code = LINE_COMMENT_RE.sub("", BLOCK_COMMENT_RE.sub("", text))
+    return COVER_LABEL_RE.findall(code), len(COVER_ANY_RE.findall(code))
+
+
 def excluded_by(exclusions, sources, file, line):
     text = sources[file][line - 1] if 0 < line <= len(sources[file]) else ""
     for exclusion in exclusions:
+        if exclusion["pattern"] == NO_POINTS:
+            continue
         if exclusion["file"] == file and exclusion["pattern"] in text:
             exclusion["used"] += 1
             return exclusion
@@ -89,6 +115,9 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover-source", required=True)
     parser.add_argument("--runs", required=True)
+    parser.add_argument("--files", required=True, help="the RTL file list, rtl/files.f")
+    parser.add_argument("--expected-runs", required=True,
+                        help="space-separated names of the runs that must have left a .rc file")
     parser.add_argument("--line-min", type=float, required=True)
     parser.add_argument("--branch-min", type=float, required=True)
     parser.add_argument("--report", required=True)
@@ -100,16 +129,46 @@ def main():
         points = read_points(args.dat)
         info = read_info_lines(args.info)
         exclusions = read_exclusions(args.exclusions)
-        labels = COVER_LABEL_RE.findall(pathlib.Path(args.cover_source).read_text())
+        labels, cover_count = cover_sources(args.cover_source)
+        listed_files = read_file_list(args.files)
     except (OSError, ReportError) as error:
         print(f"FAIL coverage: cannot read the coverage data: {error}")
         return 1
     if not labels:
         print(f"FAIL coverage: no cover property found in {args.cover_source}")
         return 1
+    if not listed_files:
+        print(f"FAIL coverage: no RTL file listed in {args.files}")
+        return 1
+    expected_runs = args.expected_runs.split()
+    if not expected_runs:
+        print("FAIL coverage: no expected run named")
+        return 1
 
-    rtl_files = sorted(f for f in info if f.startswith(RTL_DIR))
-    rtl_files += sorted({k["f"] for k, _ in points if k["f"].startswith(RTL_DIR)} - set(rtl_files))
+    # The file set is the RTL file list, not whatever the data happens to hold: every listed
+    # file has points or an exclusion saying it has none, and no other RTL file has points.
+    with_points = {f for f in info if f.startswith(RTL_DIR)}
+    with_points |= {k["f"] for k, _ in points if k["f"].startswith(RTL_DIR)}
+    no_points = {e["file"]: e for e in exclusions if e["pattern"] == NO_POINTS}
+    for file in sorted(with_points - set(listed_files)):
+        problems.append(f"{file} has coverage points but is not in {args.files}")
+    for file, exclusion in sorted(no_points.items()):
+        if file not in listed_files:
+            problems.append(f"exclusion {exclusion['where']}: {file} is not in {args.files}")
+    rtl_files = []
+    point_free = []
+    for file in listed_files:
+        if file in with_points:
+            rtl_files.append(file)
+            if file in no_points:
+                problems.append(f"exclusion {no_points[file]['where']} says {file} has no coverage "
+                                "points, but it has")
+                no_points[file]["used"] += 1
+        elif file in no_points:
+            point_free.append(file)
+            no_points[file]["used"] += 1
+        else:
+            problems.append(f"{file} has no coverage points and no '{NO_POINTS}' exclusion")
     if not rtl_files:
         print("FAIL coverage: no RTL coverage points in the data")
         return 1
@@ -155,14 +214,24 @@ def main():
     branch_pct = percent(*totals["branches"])
     cells = [f"{h}/{t} {percent(h, t):5.1f}%" for h, t in (totals["lines"], totals["branches"])]
     out.append(f"{'total':34} {cells[0]:>15} {cells[1]:>15} {totals['excluded']:>9}")
+    for file in point_free:
+        out.append(f"{file:34} no coverage points: {no_points[file]['reason']}")
 
     # Cover points, by label, from the cover-point checker's user points.
+    if cover_count != len(labels):
+        problems.append(f"{cover_count - len(labels)} cover properties in {args.cover_source} have no "
+                        "label, so the report cannot name them")
     hits = {label: None for label in labels}
+    unknown = set()
     for keys, count in points:
         if keys["page"].startswith("v_user/") and keys["f"].endswith(pathlib.Path(args.cover_source).name):
             label = keys.get("o", "")
             if label in hits:
                 hits[label] = (hits[label] or 0) + count
+            else:
+                unknown.add(label)
+    for label in sorted(unknown):
+        problems.append(f"user coverage point '{label}' of {args.cover_source} matches no cover label")
     out.append("")
     out.append("cover points:")
     for label, count in hits.items():
@@ -170,14 +239,21 @@ def main():
         out.append(f"  {label:32} {state} {count if count else ''}".rstrip())
     cover_hit = sum(1 for count in hits.values() if count)
 
-    # Runs behind the data: every one must have passed.
-    rc_files = sorted(pathlib.Path(args.runs).glob("*.rc"))
-    if not rc_files:
-        problems.append("no test run recorded")
-    for rc_file in rc_files:
+    # Runs behind the data: exactly the expected ones, and every one passed.
+    runs_dir = pathlib.Path(args.runs)
+    recorded = {rc_file.stem for rc_file in runs_dir.glob("*.rc")}
+    for name in sorted(recorded - set(expected_runs)):
+        problems.append(f"run {name} recorded but not expected")
+    for name in expected_runs:
+        rc_file = runs_dir / f"{name}.rc"
+        if not rc_file.exists():
+            problems.append(f"expected run {name} left no exit code (no {rc_file})")
+            continue
         status = rc_file.read_text().strip()
         if status != "0":
-            problems.append(f"run {rc_file.stem} exited {status} (log {rc_file.with_suffix('.log')})")
+            problems.append(f"run {name} exited {status} (log {rc_file.with_suffix('.log')})")
+    out.append("")
+    out.append(f"runs: {len(expected_runs)} expected, {len(recorded)} recorded")
 
     for exclusion in exclusions:
         if not exclusion["used"]:
@@ -196,7 +272,8 @@ def main():
     out += [f"  {miss}" for miss in misses]
     verdict = "FAIL" if problems else "PASS"
     summary = (f"{verdict} coverage lines={line_pct:.1f}% branches={branch_pct:.1f}% "
-               f"cover_points={cover_hit}/{len(hits)}")
+               f"cover_points={cover_hit}/{len(hits)} files={len(rtl_files)}+{len(point_free)} "
+               f"point-free runs={len(recorded & set(expected_runs))}/{len(expected_runs)}")
     out += [f"problem: {problem}" for problem in problems]
     out.append(summary)
     pathlib.Path(args.report).write_text("\n".join(out) + "\n")

@@ -1,6 +1,7 @@
 # coverage: the top-level, arithmetic and scan tests rebuilt with Verilator's line, branch
 # and cover-property instrumentation, run as in `make test`, merged with verilator_coverage
-# and judged by cov_report.py (90% of RTL lines and branches, every cover point hit).
+# and judged by cov_report.py (90% of RTL lines and branches, every file of rtl/files.f
+# covered or declared point-free, every cover point labelled and hit, every expected run passed).
 COV_BUILD := $(BUILD)/coverage
 COV_WIDTHS := 3 12 16
 COV_FLAGS := --coverage-line --coverage-user
@@ -11,6 +12,8 @@ COV_BRANCH_MIN := 90
 COV_JOBS := 2
 COV_BUILDS := $(foreach w,$(COV_WIDTHS),cov-build-top-$(w) cov-build-alu-$(w)) cov-build-scan
 COV_RUNS := $(foreach w,$(COV_WIDTHS),cov-run-top-$(w) cov-run-alu-$(w)) cov-run-scan
+# The runs whose exit codes the report requires: a run missing from runs/ fails it.
+COV_EXPECTED_RUNS = $(foreach w,$(COV_WIDTHS),top_d$(w) alu_d$(w)) $(addprefix scan_,$(SCAN_UNIT_TESTS))
 
 .PHONY: coverage $(COV_BUILDS) $(COV_RUNS)
 
@@ -31,6 +34,7 @@ coverage:
 	@python3 tests/coverage/cov_report.py --dat $(COV_BUILD)/merged.dat \
 	  --info $(COV_BUILD)/merged.info --exclusions tests/coverage/exclusions.txt \
 	  --cover-source tests/checkers/pcalc_cover_points.sv --runs $(COV_BUILD)/runs \
+	  --files rtl/files.f --expected-runs "$(COV_EXPECTED_RUNS)" \
 	  --line-min $(COV_LINE_MIN) --branch-min $(COV_BRANCH_MIN) \
 	  --report $(COV_BUILD)/report.txt
 

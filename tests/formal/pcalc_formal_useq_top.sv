@@ -98,12 +98,19 @@ module pcalc_formal_useq_top
 
 endmodule
 
-// d_fault and stack_count are the sequencer's own names (fixed for bound checkers).
+// d_fault and stack_count are the sequencer's own names (fixed for bound checkers); the
+// instruction word is the store's output, which is the D instruction.
 bind pcalc_useq pcalc_formal_useq_props u_formal_useq_props (
-    .clk_i      (clk_i),
-    .rst_i      (rst_i),
-    .running    (ctrl.running),
-    .issue      (issue.issue),
-    .d_fault    (d_fault),
-    .stack_count(stack_count)
+    .clk_i          (clk_i),
+    .rst_i          (rst_i),
+    .running        (ctrl.running),
+    .cause          (ctrl.cause),
+    .issue          (issue.issue),
+    .d_valid        (issue.d_valid),
+    .instr_fields   (fetch.instr[pcalc_pkg::INSTR_W-1:pcalc_pkg::RSVD_LSB]),
+    .instr_digit_imm(fetch.instr[pcalc_pkg::DIGIT_W-1:0]),
+    .d_rd_bad       (issue.d_rd_bad),
+    .d_rs_bad       (issue.d_rs_bad),
+    .d_fault        (d_fault),
+    .stack_count    (stack_count)
 );

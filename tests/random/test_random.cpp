@@ -31,9 +31,22 @@ constexpr uint64_t SEED_STEP_PROGRAMS = pcalc_model::SEED_PROGRAM_TOPAZ;
 constexpr uint64_t SEED_STOP_HARNESS = SEED_DUNE;
 constexpr uint64_t SEED_STOP_PROGRAMS = pcalc_model::SEED_PROGRAM_JASPER;
 constexpr uint64_t SEED_INITIAL_STATE_PROGRAMS = pcalc_model::SEED_PROGRAM_QUARTZ;
+// The initial-state test builds a fresh block per program. Named-seed scheme: program i
+// takes harness seed SEED_INITIAL_STATE_HARNESS + i (random initial state, BFM gaps) and
+// runner seed SEED_INITIAL_STATE_RUNNER + i (keys, delays); both bases are named, i is printed
+// with every failure, and the two series cannot meet for fewer than 2^32 programs.
+constexpr uint64_t SEED_INITIAL_STATE_HARNESS = SEED_EMBER;
+constexpr uint64_t SEED_INITIAL_STATE_RUNNER = 0x0FE1D5A2ull << 32;
+
+uint64_t initial_state_harness_seed(unsigned index) { return SEED_INITIAL_STATE_HARNESS + index; }
+uint64_t initial_state_runner_seed(unsigned index) { return SEED_INITIAL_STATE_RUNNER + index; }
 
 constexpr unsigned PROGRAMS_PER_MODE = 250;
 constexpr unsigned INITIAL_STATE_PROGRAMS = 24;
+constexpr unsigned INVALID_KEEP_INTERVAL = 6;  // 4 of the 24 keep their power-up registers
+// Programs with rewritten registers must execute at least this many instructions in all:
+// 20 of them at an average of 10 each, so that early faults cannot make the test vacuous.
+constexpr uint64_t INITIAL_STATE_MIN_INSTRUCTIONS = 200;
 constexpr unsigned MODEL_LIMIT = 20000;       // instructions; every generated program ends well within
 constexpr unsigned STEPS_COMPARED = 160;      // STEPs compared one by one before CONTINUE finishes the program
 constexpr unsigned EARLY_CONTINUE_PERCENT = 20;
@@ -191,6 +204,15 @@ class RandomRunner {
       return false;
     }
     return true;
+  }
+
+  // The CSR fields alone, for the reset state, before the registers mean anything.
+  bool compare_csr(const std::string& when) {
+    const uint32_t got = h_.csr() & CSR_COMPARED;
+    const uint32_t want = expected_csr(model_.state());
+    if (got == want) return true;
+    fail(when + ": CSR expected " + hex(want) + ", got " + hex(got) + " (differs in " + hex(got ^ want) + ")");
+    return false;
   }
 
   void fail(const std::string& message) {
@@ -421,36 +443,69 @@ PCALC_TOP_TEST(random_programs_stop) {
 }
 
 // Each program on a fresh block from random initial state: the CSR must show the reset
-// state, and the registers keep whatever they power up with (the non-BCD ones mostly
-// rewritten, so that the programs get past their first operand).
+// state (the register file has no reset value, so its power-up contents are the model's
+// starting registers). Most programs then get every non-BCD digit of every register
+// rewritten with a BCD digit through the host port, the BCD digits keeping their power-up
+// values, so that they run past their first operand; every INVALID_KEEP_INTERVAL-th program
+// keeps its power-up registers untouched, a deliberate and separately counted INVALID case.
 PCALC_TOP_TEST(random_programs_initial_state) {
   uint64_t instructions = 0;
+  uint64_t rewritten_instructions = 0;
   unsigned faulting = 0;
   unsigned mismatched = 0;
+  unsigned digits_rewritten = 0;
+  unsigned kept_programs = 0;
+  unsigned kept_invalid = 0;
   ProgramGenerator programs(digits, SEED_INITIAL_STATE_PROGRAMS);
   for (unsigned index = 0; index < INITIAL_STATE_PROGRAMS; ++index) {
-    const uint64_t harness_seed = SEED_EMBER + index;
+    const uint64_t harness_seed = initial_state_harness_seed(index);
     Harness h(digits, harness_seed, "random_programs_initial_state");
-    RandomRunner runner(h, SEED_INITIAL_STATE_PROGRAMS + index);
+    RandomRunner runner(h, initial_state_runner_seed(index));
     RandomProgram program = programs.next();
+    const bool keep_power_up = index % INVALID_KEEP_INTERVAL == INVALID_KEEP_INTERVAL - 1;
     runner.begin(index, program);
     for (unsigned r = 0; r < NUM_REGS; ++r) runner.model().write_reg(r, h.read_reg(r));
-    runner.compare("reset state from random initial state (harness seed " + hex(harness_seed) + ")");
+    runner.compare_csr("reset state from random initial state (harness seed " + hex(harness_seed) + ")");
     for (unsigned r = 0; r < NUM_REGS; ++r) {
       const uint64_t power_up = runner.model().read_reg(r);
-      if (pcalc_model::is_bcd(power_up, digits) || !programs.chance(75)) program.regs[r] = power_up;
+      program.regs[r] = power_up;
+      if (keep_power_up) continue;
+      for (int digit = 0; digit < digits; ++digit) {
+        const unsigned shift = 4u * static_cast<unsigned>(digit);
+        if (((power_up >> shift) & 0xFu) <= 9u) continue;
+        program.regs[r] &= ~(uint64_t{0xF} << shift);
+        program.regs[r] |= uint64_t{programs.below(10)} << shift;
+        ++digits_rewritten;
+      }
+      if (program.regs[r] != power_up) {
+        h.write_reg(r, program.regs[r]);
+        runner.model().write_reg(r, program.regs[r]);
+      }
     }
     runner.begin(index, program);
     runner.load_program();
-    runner.load_registers();
     runner.run_program();
     instructions += runner.instructions();
+    if (keep_power_up) {
+      ++kept_programs;
+      if (runner.model().state().cause & pcalc_model::CAUSE_INVALID) ++kept_invalid;
+    } else {
+      rewritten_instructions += runner.instructions();
+    }
     faulting += runner.faults();
     mismatched += runner.mismatched_programs();
     h.report(failures, notes);
   }
+  if (rewritten_instructions < INITIAL_STATE_MIN_INSTRUCTIONS)
+    failures.push_back("random_programs_initial_state: the programs with rewritten registers executed " +
+                       std::to_string(rewritten_instructions) + " instructions, fewer than the " +
+                       std::to_string(INITIAL_STATE_MIN_INSTRUCTIONS) + " this test needs to mean anything");
   notes.push_back("programs=" + std::to_string(INITIAL_STATE_PROGRAMS));
   notes.push_back("instructions=" + std::to_string(instructions));
+  notes.push_back("rewritten_instructions=" + std::to_string(rewritten_instructions) + " (minimum " +
+                  std::to_string(INITIAL_STATE_MIN_INSTRUCTIONS) + ")");
+  notes.push_back("digits_rewritten=" + std::to_string(digits_rewritten));
+  notes.push_back("kept_power_up=" + std::to_string(kept_programs) + " kept_invalid=" + std::to_string(kept_invalid));
   notes.push_back("faulting=" + std::to_string(faulting));
   notes.push_back("mismatched=" + std::to_string(mismatched));
 }

@@ -30,6 +30,10 @@ constexpr uint64_t SEED_ELDER = 0xE1DE42;
 constexpr uint64_t SEED_FERN = 0xFE2A19;
 constexpr uint64_t SEED_GORSE = 0x602E5E;
 constexpr uint64_t SEED_HAZEL = 0x4A2E11;
+// Derived seeds: each bench's two keypad plants draw from the test's seed XOR a named salt,
+// so that their bounce does not repeat the bench's own draws or each other's.
+constexpr uint64_t SEED_SALT_PLANT = 0x5A5A;
+constexpr uint64_t SEED_SALT_CHAIN_PLANT = 0xA5A5;
 
 // Tick periods of the unit runs (the bench's fixed instances are 16, 40, 400,000, the
 // specification's maximum and the default).
@@ -56,7 +60,7 @@ struct KeyEvent {
 class Bench {
  public:
   Bench(uint64_t seed, int argc, char** argv)
-      : plant(seed ^ 0x5A5A), chain_plant(seed ^ 0xA5A5), random(seed) {
+      : plant(seed ^ SEED_SALT_PLANT), chain_plant(seed ^ SEED_SALT_CHAIN_PLANT), random(seed) {
     context.commandArgs(argc, argv);
     context.fatalOnError(false);
     context.randReset(2);
@@ -538,6 +542,35 @@ void test_keypad_register(Bench& bench) {
   expect(true, false, "key accepted in the clock of a take");
   if (bench.top->kp_key_reg_code_o != key_code_of_position(8))
     bench.fail(at + ": key accepted with a take holds code " + std::to_string(bench.top->kp_key_reg_code_o));
+  // The host's clear of KEY_OVERRUN in the very clock a new overrun arises: the new overrun
+  // wins (doc/scan.rst), first with KEY_OVERRUN clear before, then with it already set.
+  const int clear_race_positions[] = {3, 11};
+  for (int position : clear_race_positions) {
+    const bool overrun_before = bench.keypad.overrun();
+    bench.to_quiet(KEYPAD_PERIOD);
+    bench.plant.press(position, bench.clock + 1);
+    bool cleared_same_clock = false;
+    for (uint64_t i = 0; i < 80ull * KEYPAD_PERIOD; ++i) {
+      KeypadModel ahead = bench.keypad;
+      const uint64_t next = bench.clock + 1;
+      ahead.edge(bench.tick_in(next, KEYPAD_PERIOD), [&](int key) { return bench.plant.closed(key, next); },
+                 false, false);
+      if (ahead.key_valid()) {
+        bench.overrun_clear = true;
+        cleared_same_clock = true;
+      }
+      bench.step();
+    }
+    const std::string step = std::string("clear of KEY_OVERRUN (") + (overrun_before ? "set" : "clear") +
+                             " before) in the clock of a new overrun";
+    if (!cleared_same_clock) bench.fail("no acceptance to pair with a " + step);
+    bench.plant.release(position, bench.clock + 1);
+    bench.run(8ull * KEYPAD_PERIOD);
+    expect(true, true, step);
+    if (bench.top->kp_key_reg_code_o != key_code_of_position(position))
+      bench.fail(at + " after " + step + ": holds code " + std::to_string(bench.top->kp_key_reg_code_o));
+  }
+  bench.notes.push_back("overrun_clear_races=2");
   match_keys(bench, bench.dut_keys, bench.model_keys, KEY_SLACK_COUNTS, at);
   bench.notes.push_back("keys=" + std::to_string(bench.dut_keys.size()));
 }
