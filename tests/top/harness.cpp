@@ -368,9 +368,9 @@ uint32_t Harness::csr() {
   return value;
 }
 
-void Harness::start(unsigned entry, bool irq_en) {
+void Harness::start(unsigned entry, bool irq_en, unsigned sel) {
   impl_->irq_en = irq_en;
-  if (!write(ADDR_CSR, CSR_START | (irq_en ? CSR_IRQ_EN : 0) | (entry & CSR_PC_MASK), 0x3))
+  if (!write(ADDR_CSR, CSR_START | (irq_en ? CSR_IRQ_EN : 0) | (entry & CSR_PC_MASK), sel))
     fail("ERR on CSR START write");
 }
 

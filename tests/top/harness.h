@@ -58,6 +58,7 @@ constexpr uint64_t SEED_BASALT = 0x0BA5A170;
 constexpr uint64_t SEED_CEDAR = 0x0CEDA411;
 constexpr uint64_t SEED_DUNE = 0x0D0E5EED;
 constexpr uint64_t SEED_EMBER = 0x0E3BE422;
+constexpr uint64_t SEED_FJORD = 0x0F10ED5A;
 
 // Reads a .hex image written by tests/ucode/pcalc_asm.py (path relative to the repository
 // root; tests run from there). Lines starting with '#' or '//' are comments; one 32-bit
@@ -77,10 +78,11 @@ std::vector<uint32_t> load_hex(const std::string& path);
 // follows at once (write_block, or max_gap 0), which keeps STB high: the slave must not
 // accept it again in the response clock. It checks: exactly one response per strobe,
 // never ACK and ERR together, no response without an outstanding strobe, the wait states
-// of doc/host.rst (one; two for an acknowledged program-store read; one or two for a
-// refused one), read data 0 with ERR, and a time-out. Idle clocks drive random address,
-// data, WE and SEL, with CYC or STB (never both) randomly high, to expose a slave that
-// ignores either. A bound SVA checker that fires is recorded as a failure of the test.
+// of doc/host.rst (one; two for an acknowledged program-store read; one for every ERR, a
+// refused program-store read included), read data 0 with ERR, and a time-out. Idle clocks
+// drive random address, data, WE and SEL, with CYC or STB (never both) randomly high, to
+// expose a slave that ignores either. A bound SVA checker that fires is recorded as a
+// failure of the test.
 class Harness {
  public:
   // Fresh VerilatedContext with random initial state (randReset 2, seed), reset applied.
@@ -114,8 +116,9 @@ class Harness {
   void write_reg(unsigned idx, uint64_t packed_bcd);  // both words
   uint64_t read_reg(unsigned idx);
   uint32_t csr();
-  // Command writes keep IRQ_EN as last set by start() or set_irq_en().
-  void start(unsigned entry, bool irq_en = false);
+  // Command writes keep IRQ_EN as last set by start() or set_irq_en(). start() writes with
+  // byte selects sel (default bytes 0 and 1; START must take ENTRY whatever sel[0]).
+  void start(unsigned entry, bool irq_en = false, unsigned sel = 0x3);
   void step();
   void cont();
   void stop();

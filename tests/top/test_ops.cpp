@@ -9,6 +9,9 @@ namespace pcalc_tb {
 
 namespace {
 constexpr uint64_t OPS_OPERAND_SEED = 0x0B5E55ED;
+constexpr uint64_t COUNTER_OPERAND_SEED = OPS_OPERAND_SEED ^ 0x5A5A;
+constexpr uint64_t EQUAL_OPERAND_SEED = 0x0E9A1;
+constexpr int EQUAL_RANDOM_PAIRS = 4;
 constexpr unsigned ENTRY_SETUP = 10;
 constexpr unsigned DIGIT_IMM = 7;
 constexpr int RANDOM_PAIRS = 3;
@@ -58,7 +61,8 @@ PCALC_TOP_TEST(every_data_operation) {
 }
 
 // The requirements' corner cases, with typed-in results: 000 - 999, 999 + 001 and equal
-// operands subtracted (positive zero), at every width (all nines standing for 999).
+// operands subtracted (positive zero, several pairs), at every width (all nines standing for
+// 999).
 PCALC_TOP_TEST(arithmetic_corner_cases) {
   Harness h(digits, SEED_EMBER, "arithmetic_corner_cases");
   const uint64_t nines = all_nines(digits);
@@ -86,13 +90,33 @@ PCALC_TOP_TEST(arithmetic_corner_cases) {
     h.expect_eq(std::string(corner.name) + ": flags and causes", corner.flags | CSR_DONE | 1,
                 h.csr() & (CSR_FLAG_C | CSR_FLAG_Z | CSR_FLAG_N | CSR_CAUSES | CSR_RUNNING | CSR_PC_MASK));
   }
+  // Equal operands subtracted and compared give positive zero: R1 = 0 (SUB) or kept (CMP),
+  // Z = 1, N = 0, C = 0. Zero, all nines and random values of this width.
+  uint64_t rng = EQUAL_OPERAND_SEED;
+  std::vector<uint64_t> equal_values = {0, nines, to_bcd(1)};
+  for (int i = 0; i < EQUAL_RANDOM_PAIRS; ++i) equal_values.push_back(random_bcd(rng, digits));
+  for (uint64_t value : equal_values) {
+    for (unsigned op : {unsigned{OP_SUB}, unsigned{OP_CMP}}) {
+      const std::string what = std::string(op == OP_SUB ? "SUB " : "CMP ") + hex64(value) + " - itself";
+      h.write_reg(1, value);
+      h.write_reg(2, value);
+      h.load_program({encode(op, 1, 2, CNT_NONE, NEXT_HALT)});
+      h.start(0);
+      if (!h.wait_halted(100)) h.fail(what + ": no halt");
+      h.expect_eq(what + ": R1", op == OP_SUB ? 0 : value, h.read_reg(1));
+      h.expect_eq(what + ": R2 kept", value, h.read_reg(2));
+      h.expect_eq(what + ": flags Z only (positive zero) and causes", CSR_FLAG_Z | CSR_DONE | 1,
+                  h.csr() & (CSR_FLAG_C | CSR_FLAG_Z | CSR_FLAG_N | CSR_CAUSES | CSR_RUNNING | CSR_PC_MASK));
+    }
+  }
+  h.note("equal_pairs=" + std::to_string(equal_values.size() + 1));
   h.report(failures, notes);
 }
 
 PCALC_TOP_TEST(every_counter_operation) {
   Harness h(digits, SEED_CEDAR, "every_counter_operation");
   ModelPair pair(h);
-  uint64_t rng = OPS_OPERAND_SEED ^ 0x5A5A;
+  uint64_t rng = COUNTER_OPERAND_SEED;
   for (unsigned cnt = CNT_NONE; cnt <= CNT_LCDEC_DCRS1; ++cnt) {
     for (unsigned lc_start : {0u, 1u, 6u}) {
       const std::string what = "cnt " + std::to_string(cnt) + " LC from " + std::to_string(lc_start);

@@ -46,17 +46,33 @@ PCALC_TOP_TEST(dependent_chain_one_per_clock) {
   ModelPair pair(h);
   uint64_t rng = TIMING_OPERAND_SEED;
   for (unsigned idx = 0; idx < 8; ++idx) pair.put_reg(idx, random_bcd(rng, digits));
-  // Each instruction reads the result of the one before it (forwarded from X).
-  pair.put_program({encode(OP_ADD, 1, 2), encode(OP_SUB, 1, 3), encode(OP_NINE, 4, 1),
-                    encode(OP_TEN, 5, 4), encode(OP_SHL0, 6, 5), encode(OP_SHR0, 6, 6),
-                    encode(OP_ADD, 6, 1), encode(OP_SHLD, 1, 6), encode(OP_SHRX, 2, 1),
-                    encode(OP_SUB, 2, 6), encode(OP_SHLI, 3, 2, CNT_NONE, NEXT_CONT, COND_ALWAYS, 9),
-                    encode(OP_SHRI, 3, 3, CNT_NONE, NEXT_CONT, COND_ALWAYS, 4),
-                    encode(OP_ADDX, 3, 2), encode(OP_SUBX, 3, 1), encode(OP_SLD, 3, 2),
-                    encode(OP_SRD, 2, 3), encode(OP_TEN, 7, 2), encode(OP_SHLX, 7, 7),
-                    encode(OP_SUB, 7, 1), encode(OP_NOP, 0, 0, CNT_NONE, NEXT_HALT)});
+  // Each instruction reads the result of the one before it (forwarded from X): its register,
+  // or, after CMP, TST and CLR, which leave only flags that matter, its flags through a
+  // conditional branch to the next address (taken or not, the same path).
+  std::vector<uint32_t> chain = {
+      encode(OP_ADD, 1, 2), encode(OP_SUB, 1, 3), encode(OP_NINE, 4, 1),
+      encode(OP_TEN, 5, 4), encode(OP_SHL0, 6, 5), encode(OP_SHR0, 6, 6),
+      encode(OP_ADD, 6, 1), encode(OP_SHLD, 1, 6), encode(OP_SHRX, 2, 1),
+      encode(OP_SUB, 2, 6), encode(OP_SHLI, 3, 2, CNT_NONE, NEXT_CONT, COND_ALWAYS, 9),
+      encode(OP_SHRI, 3, 3, CNT_NONE, NEXT_CONT, COND_ALWAYS, 4),
+      encode(OP_ADDX, 3, 2), encode(OP_SUBX, 3, 1), encode(OP_SLD, 3, 2),
+      encode(OP_SRD, 2, 3), encode(OP_TEN, 7, 2), encode(OP_SHLX, 7, 7),
+      encode(OP_SUB, 7, 1), encode(OP_CMP, 7, 1)};
+  auto next_address = [&chain]() { return static_cast<unsigned>(chain.size() + 1); };
+  chain.push_back(encode(OP_SHRD, 6, 7, CNT_NONE, NEXT_BR, COND_N, next_address()));
+  chain.push_back(encode(OP_MOV, 5, 6));
+  chain.push_back(encode(OP_TST, 0, 5));
+  chain.push_back(encode(OP_CLR, 4, 0, CNT_NONE, NEXT_BR, COND_Z, next_address()));
+  // LDI's digit is IMM[3:0], shared with the branch target: the layout keeps it a BCD digit.
+  const unsigned ldi_target = next_address();
+  if ((ldi_target & 0xF) > 9) h.fail("chain layout: LDI digit " + std::to_string(ldi_target & 0xF));
+  chain.push_back(encode(OP_LDI, 4, 0, CNT_NONE, NEXT_BR, COND_Z, ldi_target));
+  chain.push_back(encode(OP_ADD, 4, 7));
+  chain.push_back(encode(OP_NOP, 0, 0, CNT_NONE, NEXT_HALT));
+  pair.put_program(chain);
   check_issue_rate(pair, 0, "dependent chain");
-  h.note("chain_clocks=N+2");
+  h.expect_eq("chain ran every instruction (model count)", chain.size(), pair.m.instructions_completed());
+  h.note("chain_clocks=N+2 N=" + std::to_string(chain.size()));
   h.report(failures, notes);
 }
 

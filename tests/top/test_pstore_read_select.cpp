@@ -1,9 +1,10 @@
-// Top-level tests for behaviour the other tests left unexercised: a program-store read with
-// byte selects other than all four (the harness's bus model always reads with all four).
+// Program-store reads with byte selects other than all four, driven by a pin-level master of
+// its own, since the harness's bus model always reads with all four.
 #include <climits>
 #include <cstdint>
 #include <memory>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "Vpundit_calc.h"
@@ -12,8 +13,6 @@
 
 namespace {
 
-
-constexpr uint64_t SEED_FJORD = 0x0F10ED5A;
 constexpr int RESET_CLOCKS = 5;
 constexpr int RESPONSE_TIMEOUT_CLOCKS = 8;
 // doc/host.rst: an acknowledged program-store read answers after two wait states.
@@ -21,6 +20,10 @@ constexpr int PSTORE_READ_WAIT_STATES = 2;
 constexpr uint32_t SEL_ALL = 0xF;
 constexpr uint32_t TEST_WORD = 0x5A3C96E1;
 constexpr uint32_t TEST_ADDR = 0x0A8;
+// The neighbouring word holds the complement, and reads alternate between the two, so a
+// read that kept stale data or masked byte lanes by the selects shows in every lane.
+constexpr uint32_t OTHER_WORD = ~TEST_WORD;
+constexpr uint32_t OTHER_ADDR = TEST_ADDR + 4;
 constexpr uint32_t READ_SELECTS[] = {0x0, 0x1, 0x2, 0x4, 0x8, 0x7, 0xE, 0x5, SEL_ALL};
 
 // A classic Wishbone master of its own, driving the pins directly: it holds the request from
@@ -112,23 +115,31 @@ std::string hex32(uint32_t value) { return pcalc_tb::hex64(value); }
 // doc/host.rst: only a program-store write needs all four byte selects; a read while halted
 // is answered with ACK and the whole word whatever the selects, after two wait states.
 PCALC_TOP_TEST(pstore_read_any_select) {
-  PinMaster bus(digits, SEED_FJORD);
+  PinMaster bus(digits, pcalc_tb::SEED_FJORD);
   uint32_t data = 0;
   int wait_states = 0;
   if (!bus.transfer(true, TEST_ADDR, SEL_ALL, TEST_WORD, data, wait_states))
     failures.push_back("program-store write with all selects not acknowledged");
+  if (!bus.transfer(true, OTHER_ADDR, SEL_ALL, OTHER_WORD, data, wait_states))
+    failures.push_back("program-store write of the neighbouring word not acknowledged");
+  int reads = 0;
   for (uint32_t sel : READ_SELECTS) {
-    data = 0;
-    const std::string what = "program-store read with sel " + std::to_string(sel);
-    if (!bus.transfer(false, TEST_ADDR, sel, 0, data, wait_states)) {
-      failures.push_back(what + " not acknowledged");
-      continue;
+    for (const auto& target : {std::pair<uint32_t, uint32_t>{TEST_ADDR, TEST_WORD},
+                               std::pair<uint32_t, uint32_t>{OTHER_ADDR, OTHER_WORD}}) {
+      data = 0;
+      ++reads;
+      const std::string what = "program-store read of " + hex32(target.first) + " with sel " + std::to_string(sel);
+      if (!bus.transfer(false, target.first, sel, 0, data, wait_states)) {
+        failures.push_back(what + " not acknowledged");
+        continue;
+      }
+      if (data != target.second)
+        failures.push_back(what + ": expected " + hex32(target.second) + ", got " + hex32(data));
+      if (wait_states != PSTORE_READ_WAIT_STATES)
+        failures.push_back(what + ": " + std::to_string(wait_states) + " wait states");
     }
-    if (data != TEST_WORD)
-      failures.push_back(what + ": expected " + hex32(TEST_WORD) + ", got " + hex32(data));
-    if (wait_states != PSTORE_READ_WAIT_STATES)
-      failures.push_back(what + ": " + std::to_string(wait_states) + " wait states");
   }
   for (const auto& error : bus.errors()) failures.push_back(error);
-  notes.push_back("selects=" + std::to_string(sizeof(READ_SELECTS) / sizeof(READ_SELECTS[0])));
+  notes.push_back("selects=" + std::to_string(sizeof(READ_SELECTS) / sizeof(READ_SELECTS[0])) +
+                  " reads=" + std::to_string(reads));
 }
