@@ -116,37 +116,97 @@ response within eight clocks.
    * - test
      - what it checks
    * - ``every_data_operation``
-     - each of the 25 operations on 9 operand pairs (zero, all nines, 000 - 999, 100 - 200, equal and random), with X and DC set first; registers, PC, causes and flags after the operation, then X and DC exposed by SHRX and SHLD, against the sequencer model
+     - each of the 25 operations on 10 operand pairs (0 and 0, 0 and all nines, all nines
+       and 1, 1 and all nines, all nines twice, 100 and 200, three random pairs and one
+       random value with itself), with X and DC set first; registers, PC, causes and flags
+       after the operation, then X and DC exposed by SHRX and SHLD, against the sequencer
+       model
    * - ``arithmetic_corner_cases``
-     - 000 - 999, 999 + 001, equal operands, 100 - 200 and CMP, with typed-in results and flags
+     - 000 - 999, 999 + 001, 123 - 123, 100 - 200 and CMP 000 - 999, with typed-in results
+       and flags; then SUB and CMP of 0, all nines, 1 and four random values (a named seed)
+       each with itself: R1 = 0 (SUB) or kept (CMP), R2 kept, Z = 1, N = 0, C = 0
    * - ``every_counter_operation``
      - each counter operation from LC = 0, 1 and 6, LC and DC exposed
    * - ``every_branch_condition``
-     - each condition taken and not taken, its flags from the instruction just before (forwarded) and from one NOP earlier; KEY and NKEY before and after a key held at position 0 is accepted; the KEY operation and the KEY condition after it
+     - each condition taken and not taken, its flags from the instruction just before
+       (forwarded) and from one NOP earlier; KEY and NKEY before and after a key held at
+       position 0 is accepted; the KEY operation and the KEY condition after it
    * - ``dependent_chain_one_per_clock``
-     - 20 instructions each using the one before it: irq_o rises N + 2 clocks after the START ACK, no more
+     - 27 instructions, the final HALT included; each of the 25 between the first and the
+       HALT uses the one before it: its register, or, after CMP, TST and CLR, its flags
+       through a conditional branch to the next address.
+       The chain holds ADD, SUB, CMP, ADDX, SUBX, NINE, TEN, MOV, TST, LDI, CLR, SHL0, SHLD,
+       SHLX, SHLI, SHR0, SHRD, SHRX, SHRI, SLD and SRD. irq_o rises N + 2 clocks after the
+       START ACK, no more, at every width (DIGITS = 16 is the requirement's)
    * - ``taken_branches_no_bubble``
      - counter loop, flag loop, three-way repeat, CALL and RET: N + 2
    * - ``multiply_divide_programs``
-     - ``mul.hex`` and ``div.hex`` on all-nines, one and 12 random operand pairs against integer arithmetic, and a zero divisor (DIV_ZERO, PC at the TRAP, registers unchanged); prints the worst cycle counts against 10*DIGITS+8 and 12*DIGITS+8
+     - ``mul.hex`` and ``div.hex`` on all-nines, one and 12 random operand pairs against
+       integer arithmetic, and a zero divisor (DIV_ZERO, PC at the TRAP, registers
+       unchanged); prints the worst cycle counts against 10*DIGITS+8 and 12*DIGITS+8
    * - ``every_fault``
-     - non-BCD nibble in rd, rs (digit 0 and top digit) and a counter rs; non-BCD LDI, SHLI and DC_IMM immediates; OP 25 and 31, CNT 15, NEXT 7, COND 13 and 15, bits 9:8, SLD/SRD rd = rs; RET on an empty stack; a fifth CALL; a taken TRAP: registers and flags before and after, PC at the faulting instruction, its cause, then CONTINUE after the fix
+     - 24 faulting instructions: non-BCD nibble in rd, rs (digit 0 and top digit), a
+       counter rs, the rs of a CALL and the rd of a RET; non-BCD LDI, SHLI and DC_IMM
+       immediates; OP 25 and 31, CNT 15, NEXT 7, COND 13 and 15, bits 9:8, SLD/SRD rd = rs;
+       RET on an empty stack; TRAP taken on NZ and on Z; undefined beating non-BCD. Before
+       each fault a CALL (none for the empty-stack RET) leaves one stack entry, LC = 3,
+       DC = 5, X = 6, and the instruction just before the fault leaves C = 1 and Z = 1
+       (ADD of all nines and 1) or N = 1 (CMP 1 - all nines), which the faulting
+       instruction's own flags would change wherever it sets flags. A reference run with a HALT in the faulting
+       slot gives the registers and flags the fault must leave; after the fault they are
+       compared with it, PC is the faulting address and its cause is set. The fault's word
+       then becomes a CALL of a probe that writes X, DC and LC into registers (SHRX, SHLD
+       and a counted LC loop) and checks them against the typed-in values; the fixed
+       instruction runs, a RET must return to the pre-fault entry, and a RET after a jump
+       elsewhere must find the stack empty on its one and only pass. A fifth CALL with four entries faults with the N of the CMP before
+       it kept; four RETs then return in order and a fifth underflows. Every run is also
+       compared with the sequencer model
    * - ``wishbone_err_cases``
-     - ERR with no side effect for reserved 0x440-0x47C and unmapped addresses, partial-select program-store writes, program-store read and write and register-file write while running
+     - first sets every cause, KEY_OVERRUN (two presses of key position 0, the first
+       unread) and IRQ_EN. Then, halted: reserved 0x440-0x47C and unmapped addresses
+       refuse reads and writes, each write sent with START alone and with every command,
+       every W1C bit and IRQ_EN set and clear (``0x003F2FA5``, ``0x003F0F5A``); program-store
+       writes with partial selects are refused; the whole CSR, every register, irq_o and
+       the program word are unchanged. Running a one-word loop: program-store read and
+       write, a read of a word the loop never fetches (it holds a TRAP), register-file
+       write and the refused addresses with the same words are refused, a register-file
+       read is acknowledged; the sequencer still runs with PC 0, no cause and
+       KEY_OVERRUN, the key and IRQ_EN kept, and the loop counter keeps advancing. After
+       STOP: the whole CSR typed in, registers, program words and the TRAP word unchanged
    * - ``csr_fields_w1c_irq``
-     - reset value, flags, W1C with and without sel[2], IRQ_EN and irq_o one clock after the accepting edge, START with a W1C, STOPPED
+     - reset value, flags, W1C with and without sel[2], IRQ_EN and irq_o one clock after
+       the accepting edge, START with a W1C, STOPPED
+   * - ``csr_command_rules``
+     - while running, START (to a TRAP), STEP, CONTINUE and all three together are
+       ignored; STOP while halted sets nothing and does not stop the next run; START wins
+       over STEP, CONTINUE and STOP, and STEP over CONTINUE, in one write; START with
+       sel 0x2 takes ENTRY from data bits 7..0; with sel 0x1, 0x4, 0x5, 0x8 or 0xD (bit 1
+       clear) no command or IRQ_EN acts. Against the model and typed-in PCs and counts
    * - ``regfile_host_port``
-     - every word with each of the 16 byte-select patterns, digits at or above DIGITS read 0, block writes and reads
+     - every word with each of the 16 byte-select patterns, digits at or above DIGITS read
+       0, block writes and reads
+   * - ``pstore_read_any_select``
+     - with a pin-level master of its own: two neighbouring program-store words (a pattern
+       and its complement) read alternately with nine select patterns, sel 0 included:
+       ACK, the whole word and two wait states every time
    * - ``step_stop_continue``
-     - STEP through a program with taken branches, CALL and RET against the model; STOP, CONTINUE and STOP while halted
+     - STEP through a program with taken branches, CALL and RET against the model; STOP,
+       CONTINUE and STOP while halted
    * - ``reset_mid_program``
-     - reset inside the multiply and divide loops: halted, no cause, PC 0, irq_o low, program store intact, the program then correct
+     - for the multiply and the divide and reset pulses of 1 and 5 clocks: PC read while
+       running is inside the loop, then reset: halted, no cause, PC 0, irq_o low, program
+       store intact; a rerun of 7 and 96 then matches the model in every register and the
+       typed-in results (product 672 in Q and 0 in P; quotient 13 in Q and remainder 5 in R)
    * - ``random_initial_states``
-     - five seeds: reset value of the CSR and a program against the model
+     - six seeds: reset value of the CSR and a program against the model
 
-Seeds: ``SEED_AMBER``, ``SEED_BASALT``, ``SEED_CEDAR``, ``SEED_DUNE`` and ``SEED_EMBER``
-(``harness.h``) seed initial state and idle gaps; operand seeds are named constants in each
-test file.
+In the tests above every bus transfer's ACK or ERR is checked against the host section.
+Seeds: ``SEED_AMBER``, ``SEED_BASALT``, ``SEED_CEDAR``, ``SEED_DUNE``, ``SEED_EMBER`` and
+``SEED_FJORD`` (``harness.h``) seed initial state and idle gaps; operand seeds are named
+constants in each test file (``FAULT_OPERAND_SEED``, ``RUNCTL_OPERAND_SEED`` and the two
+derived from it, ``RESET_OPERAND_SEED`` and ``INITIAL_STATE_OPERAND_SEED``,
+``OPS_OPERAND_SEED`` and ``COUNTER_OPERAND_SEED``, ``EQUAL_OPERAND_SEED``,
+``TIMING_OPERAND_SEED``, ``UCODE_OPERAND_SEED``).
 
 Micro-program sources (``tests/ucode/*.pcs``) assemble with ``tests/ucode/pcalc_asm.py``
 (Python standard library) into ``.hex`` images, one word per line from address 0 after a
@@ -181,10 +241,20 @@ pcalc_regfile_checker host writes only while halted and never with a sequencer w
 
 Each assertion was seen to fire on a build whose bind file fed its checker a planted
 fault (for example ACK also driven onto ERR, RUNNING tied low, the stack count tied to 5).
+Those builds were throwaway copies outside the repository; nothing here repeats them.
+
+Likewise, once and outside the repository, each of these one-line RTL faults was planted
+in a throwaway copy and the named test, at DIGITS = 12, was seen to fail: LC and DC
+updated on a fault (``every_fault``), the stack count raised by a faulting CALL
+(``every_fault``), commands acted on without ``wb_sel_i[1]``, STEP winning over START,
+START, STEP and CONTINUE acted on while running (``csr_command_rules``), and a refused
+program-store read driving the RAM address (``wishbone_err_cases``).
 
 Not covered here: the sign nibble and the display through DSPS/DSPD are checked only
 through the sequencer model's register and flag state, not at the display pins (the scan
-tests own the display capture); KEY_OVERRUN through the top level.
+tests own the display capture), so that a fault leaves the sign unchanged is not checked
+at the top level; the stack entries below the top one are seen only through the RETs that
+pop them; the W1C clear of KEY_OVERRUN at the top level.
 
 Keypad, display and tick tests
 ------------------------------
@@ -236,7 +306,10 @@ keypad_two_keys          two keys at once: the first the scan meets (5+9 from 0 
                          3+12 from 6 gives 12, and two more)
 keypad_register          KEY_AVAIL set, overrun on an unread key with the new code, a
                          take keeps the overrun, host clear, take with no key, a key
-                         accepted in the clock of a take: available, no overrun
+                         accepted in the clock of a take: available, no overrun; a host
+                         clear of KEY_OVERRUN in the model's acceptance clock of a new
+                         overrun, once with KEY_OVERRUN clear before and once with it
+                         set: KEY_OVERRUN set after, the new code held
 keypad_default_div       chain at 3686: one key for a 70-tick hold, none for 59 ticks
 display_timing           400 frames with random writes at random clocks, seg and com equal
                          to the model every clock; every lit period 20, no gap or glitch
@@ -307,8 +380,10 @@ scan_top_reset        reset with a key held mid-debounce and a lit display: digi
 Every top-level test also checks every lit period at 40 clocks with no glitch or gap. At
 the top the strobe may trail the model by up to 3 clocks; the exact edge is a unit check.
 Not covered: ghost keys and synchronizer metastability (the plant is ideal), a host clear
-of KEY_OVERRUN in the same clock as a new overrun, and the tick phase at the top level,
-which is taken from the harness's reset.
+of KEY_OVERRUN in the same clock as a new overrun at the top level (it is a unit check in
+``keypad_register``), and the tick phase at the top level, which is taken from the
+harness's reset. Each bench's two keypad plants are seeded with the test's seed XOR the
+named salts ``SEED_SALT_PLANT`` and ``SEED_SALT_CHAIN_PLANT``.
 
 Sequencer model and random programs
 -----------------------------------
@@ -397,15 +472,22 @@ random_programs_stop          250 programs: STOP at a random clock within the ru
                               instructions completed follow from the two accepting edges
                               (one less than their distance), with the readings above
 random_programs_initial_state 24 programs, each on a fresh block from random initial
-                              state: the CSR shows the reset state, registers keep their
-                              power-up contents (most non-BCD ones rewritten)
+                              state: the CSR shows the reset state; in 20 every non-BCD
+                              digit of every register is rewritten with a BCD digit
+                              through the host port before START (the BCD digits keep
+                              their power-up values), and those 20 must execute at least
+                              200 instructions in all; every sixth program keeps its
+                              power-up registers, a deliberate INVALID case counted
+                              apart (``kept_power_up``, ``kept_invalid``)
 ============================= ==============================================================
 
 In a quarter of the run programs, and of the step programs that reach the chosen step, a
 key is pressed while the sequencer is halted and the model takes it at that boundary. Each test carries on after a mismatch, resetting
 both sides; a mismatch names the seed, the program index, its entry and any planted fault,
 and gives the last instructions and the next one disassembled. The PASS line counts
-programs, instructions, faulting programs, steps, keys and what each STOP met.
+programs, instructions, faulting programs, steps, keys and what each STOP met. The
+initial-state test derives its seeds by a named scheme: program i takes harness seed
+``SEED_INITIAL_STATE_HARNESS + i`` and runner seed ``SEED_INITIAL_STATE_RUNNER + i``.
 
 The comparison was seen to catch three planted model faults (three-way repeat taken as
 TARGET, CALL pushing its own address, DC_INC_NN counting on the previous N), each in at
@@ -474,6 +556,20 @@ useq.no_issue_halted                no issue while RUNNING is low
 useq.no_issue_on_fault              a faulting or trapping D instruction never issues
 useq.stack_count_max                the return stack never holds more than 4 entries
 useq.fault_halts                    RUNNING is low the clock after a fault while running
+useq.no_issue_undefined_op          no issue of a word with OP 25..31
+useq.no_issue_undefined_cnt         no issue of a word with CNT 15
+useq.no_issue_undefined_next        no issue of a word with NEXT 7
+useq.no_issue_undefined_cond        no issue of a word with COND 13..15
+useq.no_issue_reserved_bits         no issue of a word with bits 9:8 not 00
+useq.no_issue_double_shift_same     no issue of SLD or SRD with RD equal to RS
+useq.no_issue_digit_imm_over_nine   no issue of LDI, SHLI, SHRI or CNT DC_IMM with
+                                    IMM[3:0] over 9
+useq.no_issue_rd_not_bcd            no issue when rd is an operand (ADD, SUB, CMP, ADDX,
+                                    SUBX, SLD, SRD) and the execute unit flags it non-BCD
+useq.no_issue_rs_not_bcd            the same for rs (the reads column of the operation
+                                    table and CNT DC_RS0, DC_RS1, LCD_DCRS0, LCDEC_DCRS1)
+useq.undefined_halts_bad_opcode     an undefined encoding in a valid D while running
+                                    leaves RUNNING low and BAD_OPCODE set a clock later
 keypad.rows_one_cold                kp_row_o has exactly one line low
 keypad.debounce_range               the debounce count stays within 1..63
 keypad.key_valid_one_clock          key_valid_o is never high two clocks running
@@ -482,7 +578,10 @@ scan_tick.tick_not_consecutive_divN no tick in two consecutive clocks, at SCAN_D
 scan_tick.div_count_below_divN      the divider count stays below SCAN_DIV N
 =================================== =====================================================
 
-The proofs use these internal names besides the ports and interfaces: ``d_fault`` and
+The ten ``useq`` properties after ``fault_halts`` do not use the sequencer's decode: the
+store's output word (``fetch.instr``, the D instruction) is decoded by
+``tests/checkers/pcalc_spec_fault_decode.sv`` from the encoding tables of ``doc/isa.rst``
+alone, and the module is shared by the proof and the twins. The proofs use these internal names besides the ports and interfaces: ``d_fault`` and
 ``stack_count`` in ``pcalc_useq``, ``debounce_q`` (the 6-bit debounce count) in
 ``pcalc_keypad``, ``div_count_q`` (the 20-bit divider count) in ``pcalc_scan_tick`` and
 ``csr_write`` (an accepted CSR write) in ``pcalc_wb_slave``. The debounce count's upper
@@ -493,7 +592,11 @@ The same properties are written again as concurrent assertions in
 ``pundit_calc`` by ``pcalc_formal_twins_bind.sv``, so every top-level test checks them on
 the real block in Verilator. The twins also assert the formal master assumption on the
 harness's Wishbone model, and split the response time in two (one clock after acceptance,
-and the ACK two clocks after a program-store read with no ERR).
+and the ACK two clocks after a program-store read with no ERR). Four sequencer twins have
+no proof, as the useq harness has no register file: the read ports carry the D
+instruction's RD and RS fields, and an operand whose register-file value has a digit over 9
+within DIGITS never issues unless X writes that register in the same clock (forwarding),
+whatever the execute unit's bad flags say.
 
 Coverage
 --------
@@ -509,10 +612,17 @@ form ``merged.info`` and annotated sources in ``annotated/``) and judges it with
    PASS coverage lines=NN.N% branches=NN.N% cover_points=H/T
 
 or ``FAIL coverage ...`` with the misses as ``file:line``. It fails when RTL line or branch
-coverage is under 90%, a cover point is not hit, any run exits non-zero, or the data cannot
-be read.
+coverage is under 90%, a cover point is not hit, a ``cover property`` in the cover-point
+checker has no label (or a user point in the data matches no label), an expected run
+(``COV_EXPECTED_RUNS`` in ``tests/coverage/test.mk``: the three top-level and three
+arithmetic runs and one per scan unit test) left no exit code or exited non-zero, a run not
+expected was recorded, or the data cannot be read.
 
-What is counted: ``rtl/*.sv`` only. A line is one of ``verilator_coverage``'s lcov line
+What is counted: the files of ``rtl/files.f``. Each either has points, which are reported,
+or is listed in the exclusions as ``file | no coverage points | reason`` (the package, the
+nine interfaces, ``pcalc_alu_prefix.sv`` and ``pundit_calc.sv``: declarations, instances
+and continuous assignments only); a file that is neither fails, as do a listed point-free
+file that has points, and RTL points in a file not in the list. A line is one of ``verilator_coverage``'s lcov line
 records (a statement line in a procedural block, hit when any point on it is); a branch is
 one arm of an ``if``/``else``, a ``case`` item or a ``?:``, summed over instances, widths and
 benches. Continuous assignments without ``?:`` carry no point, and toggle and expression
@@ -521,8 +631,8 @@ simulation, so it has no points and needs no exclusion.
 
 Exclusions are listed in ``tests/coverage/exclusions.txt``, one line each as ``file | text
 on the source line | reason``, for code that cannot be reached by design. The report fails
-on an entry that matches no point and on an excluded point that was hit. The list is empty:
-no point needed one.
+on an entry that matches no point and on an excluded point that was hit. Apart from the
+point-free files, the list is empty: no point needed one.
 
 Cover points (``tests/checkers/pcalc_cover_points.sv``, bound into ``pundit_calc`` by
 ``pcalc_cover_bind.sv``) are ``cover property`` statements; their counts are read from the
@@ -600,79 +710,105 @@ Mutants
 -------
 
 ``make mutants`` (not part of ``make test``) checks that the tests catch real faults. Its
-table, ``tests/mutants/mutants.tsv``, holds 30 deliberate one-line faults; each is applied
-to a copy of the tree in ``build/mutants/<id>/``, never to the RTL itself, and the test the
-table names is run on that copy. The lines were drawn once with ``shuf`` from a fixed
-random source, 15 from the 391 statement lines of control logic and 15 from the 237 of
-datapath across ``rtl/*.sv``; the table's header gives the commands, and
-``tests/mutants/run_mutants.py --candidates`` lists the candidates with their class.
+table, ``tests/mutants/mutants.tsv``, holds 30 one-line RTL faults. The runner applies each
+one only to a copy of the tree in the build folder (``build/mutants/<id>/tree``), never to
+the product's RTL, and runs the test the table names on that copy.
+
+The lines were drawn once, on the RTL as of the table's creation, stratified by unit. Each
+unit is one RTL file other than the package and the interfaces, except that the ALU's three
+files are one unit; ``pundit_calc.sv`` holds only instances and has no candidate line.
+``tests/mutants/run_mutants.py --candidates`` lists each unit's statement lines as control
+(390: run control, decode, next-PC, counters, handshakes, ERR rules, debounce, resets) or
+datapath (237: ALU cells, prefix tree, forwarding, registers, shifts, tables). The quota
+rule, fixed before the draw and printed by ``--quotas``: per class, one fault for every unit
+with candidates of that class, the rest of the 15 shared in proportion to the units'
+candidate counts by largest remainder, ties to the unit whose name sorts first. That gives
+every one of the 11 units with candidates at least one fault, 15 control and 15 datapath;
+``shuf`` with the fixed random source ``pcalc-mutants-strata`` then draws each unit's lines
+(the table's header gives the commands). An earlier unstratified draw left five units
+without a mutant and was replaced by this one.
 
 ===================== ====================================================================
 column                meaning
 ===================== ====================================================================
-id                    ``cNN`` control, ``dNN``                           datapath
+id                    ``cNN`` control, ``dNN`` datapath
 file, line            the drawn line; its text must still match exactly
 old, new              the whole line without its indent, before and after the fault
-test                  ``test-alu`` or ``test-scan`` (the make target), or ``top:NAME``: the
-                      top-level binary at DIGITS = 12 with ``--test NAME``
+test                  ``test-alu`` (the make target), ``scan:NAME`` (the scan bench test
+                      NAME) or ``top:NAME`` (the top-level binary at DIGITS = 12,
+                      ``--test NAME``)
+caught_by             the verdict that kills it: test comparison, checker assertion,
+                      RTL assertion or watchdog
 result                ``killed``, or ``equivalent`` or ``waived`` with the reason
 ===================== ====================================================================
 
-The runner (``run_mutants.py``) copies the tree, checks and replaces the line, builds and
-runs the test, six mutants at a time with two compile jobs each. It first runs every named
-test on an unmutated copy, which must pass. A mutant is killed when its test fails, a bound
-assertion or a watchdog included; a build error, a line that no longer matches or a
-time-out (10 minutes) is a failure of the set-up, never a kill. An ``equivalent`` mutant
-must survive its test and be proved equal to the RTL by ``eqy`` at the unit's ports, at
-DIGITS = 3 and 16. The target prints one ``PASS``/``FAIL mutants.<id>`` line each, then
-``PASS mutants killed=K/30 waived=W equivalent=E``, or ``FAIL mutants`` with the survivors
-and failed set-ups, and fails on any survivor that is neither proved nor waived (at most
-two may be), or any set-up failure. Outcomes go to ``build/mutants/results.tsv``.
+The runner (``run_mutants.py``) first checks the table: every result is killed, equivalent
+or waived, every equivalent or waived one has a reason, at most two are waived, and every
+killed one names its mechanism. It runs every named test on an unmutated copy, which must
+pass, then each mutant, six at a time with two compile jobs each. A mutant is killed only by
+its named test's own verdict: a ``FAIL`` line whose failure is a comparison of the test
+(test comparison) or a wait for a halt or a response that ran out (watchdog), or an
+assertion message from a bound checker (checker assertion) or from an assertion written in
+the RTL (RTL assertion). The simulator's own ``unique case`` check is no verdict of the
+project's: a test that fails only because of it leaves the mutant alive. A build error, a
+line that no longer matches, a missing test or a time-out (10 minutes) is a failure of the
+set-up, never a kill. The observed mechanism must be the one the table records (the test's
+own comparison first when several fire). An ``equivalent`` mutant must survive its test and
+be proved equal by ``eqy`` at DIGITS = 3 and 16: a combinational unit at its ports, or the
+whole of ``pundit_calc`` with its flip-flops matched by name. The target prints one
+``PASS``/``FAIL mutants.<id>`` line each, then ``PASS mutants killed=K/30 waived=W
+equivalent=E``, or ``FAIL mutants`` with the survivors, set-up failures and disagreements
+with the table. Outcomes and every mechanism seen go to ``build/mutants/results.tsv``.
 
-The drawn lines fell in the ALU (11), execute stage (8), sequencer (4), Wishbone slave (6)
-and display table (1); none in the keypad, scan tick, register file or program store.
 Results of the run recorded here:
 
-==== ===================================== ============================= =================
-id   fault                                 caught by                     result
-==== ===================================== ============================= =================
-c01  ALU decode: a not used by default     ``test-alu``                  killed
-c02  ALU decode on a constant op           ``test-alu``                  killed
-c03  SUBX without the negative fix         ``test-alu``                  killed
-c04  ADDX decoded as SUBX                  ``every_data_operation``      killed
-c05  SLD writes no second word             ``every_data_operation``      killed
-c06  DSPS/DSPD never write the display     ``scan_top_display``          killed
-c07  stack faults dropped from BAD_OPCODE  ``every_fault``               killed
-c08  STOP accepted whenever running        ``step_stop_continue``        killed
-c09  faulting D instruction enters X       ``every_fault``               killed
-c10  rd index taken from the rs field      ``every_data_operation``      killed
-c11  CSR refused as unmapped               ``csr_fields_w1c_irq``        killed
-c12  program-store read allowed running    ``wishbone_err_cases``        killed
-c13  partial-select store reads refused    ``pstore_read_any_select``    killed (new test)
-c14  CONTINUE bit read from STEP           ``step_stop_continue``        killed
-c15  read-pending flag set by reset        ``csr_fields_w1c_irq``        killed
-d01  X always in the adder's top digit     ``test-alu``                  killed
-d02  adder b from a                        ``test-alu``                  killed
-d03  carry candidates swapped              ``test-alu``                  killed
-d04  x_o from the sum for every operation  ``test-alu``                  killed
-d05  N from the decode, not the result     ``test-alu``                  killed
-d06  negative sign code positive           ``test-alu``                  killed
-d07  9's complement dropped                ``test-alu``                  killed
-d08  digit propagate as sum >= 9           (survives)                    equivalent (eqy)
-d09  prefix pass-through gen from prop     ``test-alu``                  killed
-d10  segment code of 2 shows 3             ``test-scan``                 killed
-d11  non-BCD check never true              ``every_fault``               killed
-d12  DC_RS1 reads rs digit 0               ``every_counter_operation``   killed
-d13  CLR loads rs, not 0                   ``every_data_operation``      killed
-d14  SLD shifts in IMM, not DC             ``every_data_operation``      killed
-d15  CSR KEY_OVERRUN shows KEY_AVAIL       ``scan_top_keys``             killed
-==== ===================================== ============================= =================
+==== ===================================== =================================== ================= ====================
+id   fault                                 test                                caught by         result
+==== ===================================== =================================== ================= ====================
+c01  ADDX defines no carry                 ``test-alu``                        test comparison   killed
+c02  SUB without carry-in one              ``test-alu``                        test comparison   killed
+c03  segment outputs inverted              ``display_codes``                   test comparison   killed
+c04  KEY never takes the key               ``scan_top_key_program``            test comparison   killed
+c05  X loaded from the ALU by default      ``every_data_operation``            -                 equivalent (eqy)
+c06  debounce counter resets to 0          ``keypad_accept_timing``            test comparison   killed
+c07  row drive from the current count      ``keypad_row_follows_scan_count``   test comparison   killed (new test)
+c08  RAM written on any host write         ``step_stop_continue``              test comparison   killed
+c09  tick counter resets to SCAN_DIV-2     ``tick_div16``                      test comparison   killed
+c10  first sync stage resets inverted      ``reset_in_operation``              -                 waived
+c11  LC loaded with DIGITS - 1             ``every_counter_operation``         test comparison   killed
+c12  counters update on a faulting D       ``every_fault``                     test comparison   killed
+c13  x_last resets to 1                    ``reset_mid_program``               -                 waived
+c14  register half bit tied to 0           ``regfile_host_port``               test comparison   killed
+c15  program-store request without grant   ``wishbone_err_cases``              test comparison   killed
+d01  SHR zero ignores the shifted-in digit ``test-alu``                        test comparison   killed
+d02  non-BCD b check needs both bits       ``test-alu``                        test comparison   killed
+d03  N flag tied to 0                      ``test-alu``                        test comparison   killed
+d04  segment table returns blank           ``display_codes``                   test comparison   killed
+d05  segments of the previous digit        ``display_codes``                   test comparison   killed
+d06  X IMM register loads DC               ``scan_top_display``                test comparison   killed
+d07  DSPS shows 0, not the sign            ``scan_top_display``                test comparison   killed
+d08  SHLX/SHRX/SRD shift in 0, not X       ``every_data_operation``            test comparison   killed
+d09  display ignores sign and mask         ``scan_top_display``                test comparison   killed
+d10  key 12 coded B, not A                 ``keypad_every_key``                test comparison   killed
+d11  key table returns code 0              ``keypad_every_key``                test comparison   killed
+d12  RAM written on reads                  ``smoke_reset_and_run``             test comparison   killed
+d13  host write skips digit 0              ``regfile_host_port``               test comparison   killed
+d14  writes and misses return RF data      ``wishbone_err_cases``              test comparison   killed
+d15  program-store read returns RF path    ``pstore_read_any_select``          test comparison   killed
+==== ===================================== =================================== ================= ====================
 
-c13 survived the first run: the bus model reads with all four byte selects, so no test
-read the program store with fewer. ``pstore_read_any_select``
-(``tests/top/test_mutant_kills.cpp``) drives the pins with a master of its own and reads a
-stored word with nine select patterns, expecting ACK, the word and two wait states, as the
-host section requires. d08 is a true equivalent: a digit sum of 10 or more already
-generates, so "sum >= 9" is propagate or generate, an inclusive propagate that gives every
-lookahead carry unchanged; ``eqy`` proves all of ``pcalc_alu``'s outputs equal. No mutant is
-waived.
+Four mutants survived the first run. c07 (the row register loaded from the current scan
+count, so ``kp_row_o`` moves one clock late) changes no key: keys are still read inside the
+settling window. ``keypad_row_follows_scan_count`` (``tests/top/test_keypad_row_drive.cpp``)
+checks from the specification's keypad section and reset state that, with every key
+released, ``kp_row_o`` shows the row of the scan count in every clock over two full scans.
+d06 survived ``every_data_operation``, which puts no IMM in X; the IMM register is read only
+as the DSPD blank mask, which ``scan_top_display`` checks, so the table names that test. c05
+is a true equivalent: every operation that leaves "X from the ALU" clear drives the ALU with
+an operation whose X output is its X input, which is the X register, so X is rewritten with
+itself; ``eqy`` proves ``pcalc_exec`` equal with its flip-flops matched by name. Two are
+waived, each with its reason in the table: c13 (the X-last flag's reset value) is never read,
+because the flag is reloaded at every clock out of reset and read only with X valid, which
+resets to 0; c10 (the synchronizer's first stage reset inverted) reaches ``q_o`` only in the
+first clock after reset, long before the first tick at which the keypad reads it, and the
+specification gives no clock-level synchronizer behaviour to test against.
