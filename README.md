@@ -30,17 +30,21 @@ keyboard scan and display circuits*; they are not part of this repository.
   undefined encoding (BAD_OPCODE), taken TRAP (DIV_ZERO). Wishbone ERR answers every
   refused access with no side effect.
 - `make coverage`: 100% of the RTL's Verilator line and branch points (526 lines, 134
-  branches, no exclusions) and all 90 cover points of the test plan.
-- `make formal`: 19 unbounded SymbiYosys proofs of control properties of the Wishbone
-  slave, sequencer, keypad, display and scan tick, each also a concurrent assertion in
-  every Verilator test build.
+  branches, no point excluded; the package, interfaces, prefix tree and top level have no
+  points) and all 90 cover points of the test plan.
+- `make formal`: 29 unbounded SymbiYosys proofs of control properties of the Wishbone
+  slave, sequencer, keypad, display and scan tick (among them, decoded from the
+  instruction word alone, that no undefined encoding, non-BCD immediate or operand
+  flagged non-BCD ever issues), each
+  also a concurrent assertion in every Verilator test build.
 - `make pnr` (outside the per-landing checks) routes the block at DIGITS = 16 on ASAP7
   with 0 DRC violations and positive setup (+625 ps, slow corner) and hold (+32 ps, fast
   corner) slack at 400 MHz; `make gls` (also outside them) runs its synthesized netlist
   in Icarus from X: every control output is known after reset, and multiplies and ERR
   cases over Wishbone give the expected results.
-- `make mutants`: 30 one-line RTL faults (deliberate test bugs, applied to copies), 29
-  killed by their tests and one proved equivalent with eqy.
+- `make mutants`: 30 one-line RTL faults drawn across every unit, each applied to a copy
+  of the tree: 27 killed by their tests, one proved equivalent with eqy, two waived with
+  their reasons in `tests/mutants/mutants.tsv`.
 
 ## Layout
 
