@@ -1,5 +1,5 @@
-# pundit-calc: lint, test and elab. Fragments in tests/*/test.mk and flow/*.mk add their
-# targets to TESTS; every check prints PASS or FAIL lines that .ci/run counts.
+# pundit-calc: lint, test, elab, coverage, formal and mutants. Fragments in tests/*/test.mk
+# and flow/*.mk define the targets; every check prints PASS or FAIL lines that .ci/run counts.
 SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
 .DEFAULT_GOAL := all
