@@ -96,30 +96,32 @@ What has been run
 * Yosys with ``read_slang``, the macro define and the macro's Liberty view read as a black
   box: the whole design elaborates at DIGITS = 16 with one ``fakeram7_256x32`` instance and
   passes ``check -assert``.
-* ``make pnr`` at DIGITS = 16, to the end: synthesis (11,658 cells), floorplan,
-  placement, clock-tree synthesis, global and detailed route and the finishing reports.
-  The run used the RTL before two later edits that move no path named here (the
-  Wishbone slave no longer repeats START's cause clear, which the sequencer makes
-  itself; the sequencer's constants take their widths from the package). Figures from
-  the flow's reports, with placement, global-route and, at the end, extracted parasitics:
+* ``make pnr`` at DIGITS = 16, to the end, twice. The first run used the RTL before two
+  later edits (the Wishbone slave no longer repeats START's cause clear; the sequencer's
+  constants take their widths from the package); the second used the RTL as it stands.
+  Figures from the flow's reports, with placement, global-route and, at the finish,
+  extracted parasitics:
 
-  ================ ==================== =================== ==========================
-  stage            worst setup slack WC worst hold slack BC violations
-  ================ ==================== =================== ==========================
-  floorplan        +1142 ps             +36 ps              0
-  clock tree       +637 ps              +45 ps              0 setup, 0 hold
-  global route     +565 ps              +40 ps              0 setup, 0 hold
-  finish (routed)  +625 ps              +32 ps              0 setup, 0 hold
-  ================ ==================== =================== ==========================
+  =================== ==================== =================== ===============
+  run, stage          worst setup slack WC worst hold slack BC violations
+  =================== ==================== =================== ===============
+  1st, floorplan      +1142 ps             +36 ps              0
+  1st, clock tree     +637 ps              +45 ps              0 setup, 0 hold
+  1st, global route   +565 ps              +40 ps              0 setup, 0 hold
+  1st, finish         +625 ps              +32 ps              0 setup, 0 hold
+  2nd, finish         +547 ps              +47 ps              0 setup, 0 hold
+  =================== ==================== =================== ===============
 
-  Routed: every net routed, 0 router DRC violations after the last iteration, no antenna
-  violations, design area 1,710 um^2 at 33% utilisation of the 72 x 72 um core. The
-  minimum period is 1875 ps (533 MHz) against the 2500 ps target. The worst setup path
-  starts at the execute stage's operation register, runs through the ALU's subtraction
-  (N of a SUBX, which decides its register write), the D-stage forwarding select of rs,
-  the DC_RS0 digit and its zero test, the condition and the next-PC select, and ends at
-  the program store's address pin: a longer variant of the designed critical path. The
-  worst hold path is the PC register to the macro, at the fast corner.
+  Second run, routed: 11,971 cells, every net routed, 0 router DRC violations after the
+  last iteration, no antenna violations, design area 1,729 um^2 at 33% utilisation of the
+  72 x 72 um core. The minimum period is 1953 ps (512 MHz) against the 2500 ps target.
+  Its worst setup path starts at the execute stage's operation register and ends at a
+  return-stack entry: the ALU's flags decide the D instruction's condition, hence a taken
+  CALL and the issue strobe that enables the stack. In the first run the worst path
+  ended at the program store's address pin, through N of a SUBX, the forwarding select
+  of rs, the DC_RS0 zero test and the next-PC select. The worst hold path is in the
+  keypad column synchronizer at the fast corner (second run) and the PC register to the
+  macro (first run).
 * Not yet run: a layout at DIGITS = 3 or 12.
 
 Gate-level simulation

@@ -38,7 +38,7 @@ keyboard scan and display circuits*; they are not part of this repository.
   flagged non-BCD ever issues), each
   also a concurrent assertion in every Verilator test build.
 - `make pnr` (outside the per-landing checks) routes the block at DIGITS = 16 on ASAP7
-  with 0 DRC violations and positive setup (+625 ps, slow corner) and hold (+32 ps, fast
+  with 0 DRC violations and positive setup (+547 ps, slow corner) and hold (+47 ps, fast
   corner) slack at 400 MHz; `make gls` (also outside them) runs its synthesized netlist
   in Icarus from X: every control output is known after reset, and multiplies and ERR
   cases over Wishbone give the expected results.
