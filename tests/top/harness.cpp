@@ -1,5 +1,5 @@
 // Top-level Verilator harness for pundit_calc: clocking, random initial state, the checking
-// Wishbone bus-functional model and host-side helpers (see harness.h for the timing).
+// Wishbone bus-functional model and host-side convenience calls (see harness.h for the timing).
 #include "harness.h"
 
 #include <cctype>

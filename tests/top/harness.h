@@ -1,5 +1,5 @@
 // Top-level Verilator harness for pundit_calc: clocking, random initial state, a checking
-// Wishbone B4 classic bus-functional model, host-side helpers and test registration.
+// Wishbone B4 classic bus-functional model, host-side convenience calls and test registration.
 #pragma once
 #include <cstdint>
 #include <functional>

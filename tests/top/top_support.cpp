@@ -1,4 +1,4 @@
-// Helpers shared by the directed top-level tests (see top_support.h).
+// Routines shared by the directed top-level tests (see top_support.h).
 #include "top_support.h"
 
 namespace pcalc_tb {

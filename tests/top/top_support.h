@@ -1,4 +1,4 @@
-// Helpers shared by the directed top-level tests: the DUT and the sequencer reference model
+// Routines shared by the directed top-level tests: the DUT and the sequencer reference model
 // driven in lock step through the same host operations, and host-visible state comparison.
 #pragma once
 #include <cstdint>
