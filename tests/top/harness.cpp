@@ -10,6 +10,8 @@
 #include <sstream>
 
 #include "Vpundit_calc.h"
+#include "alu_model.h"
+#include "seq_model.h"
 #include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -38,25 +40,13 @@ void set_command_args(int argc, char** argv) {
 
 uint32_t encode(unsigned op, unsigned rd, unsigned rs, unsigned cnt, unsigned next, unsigned cond,
                 unsigned imm) {
-  return ((op & 0x1Fu) << FIELD_OP_LSB) | ((rd & 0x7u) << FIELD_RD_LSB) |
-         ((rs & 0x7u) << FIELD_RS_LSB) | ((cnt & 0xFu) << FIELD_CNT_LSB) |
-         ((next & 0x7u) << FIELD_NEXT_LSB) | ((cond & 0xFu) << FIELD_COND_LSB) | (imm & 0xFFu);
+  return pcalc_model::isa::encode(op, rd, rs, cnt, next, cond, imm);
 }
 
-uint64_t to_bcd(uint64_t value) {
-  uint64_t packed = 0;
-  for (int k = 0; k < 16 && value != 0; ++k) {
-    packed |= (value % 10) << (4 * k);
-    value /= 10;
-  }
-  return packed;
-}
+// Sixteen digits: the widest register; narrower values simply have leading zeros.
+uint64_t to_bcd(uint64_t value) { return pcalc_model::bcd_from_uint(value, 16); }
 
-uint64_t from_bcd(uint64_t bcd) {
-  uint64_t value = 0;
-  for (int k = 15; k >= 0; --k) value = value * 10 + ((bcd >> (4 * k)) & 0xF);
-  return value;
-}
+uint64_t from_bcd(uint64_t bcd) { return pcalc_model::uint_from_bcd(bcd, 16); }
 
 std::string hex64(uint64_t value) {
   char text[24];
