@@ -9,7 +9,7 @@ TOP := pundit_calc
 WIDTHS := 3 12 16
 RTL_FILES := $(shell grep -v -e '^\s*\#' -e '^\s*$$' rtl/files.f)
 CHECKER_FILES := $(sort $(wildcard tests/checkers/*.sv))
-SV_FILES := $(sort $(wildcard rtl/*.sv tests/*/*.sv flow/*/*.sv))
+SV_FILES := $(sort $(wildcard rtl/*.sv rtl/*/*.sv tests/*/*.sv flow/*/*.sv))
 LINT_WAIVERS := lint/verilator_waivers.vlt
 
 VERILATOR ?= verilator
@@ -23,14 +23,17 @@ VERILATOR_TEST_FLAGS := $(LINT_WAIVERS) --cc --exe --build -j 4 --assert --x-ass
 VERILATOR_RUN_FLAGS := +verilator+rand+reset+2
 
 TESTS :=
--include $(sort $(wildcard tests/*/test.mk flow/*.mk))
+# Companion blocks: rtl/<block>/block.mk adds the block's lint and elab targets to these lists.
+LINT_BLOCKS :=
+ELAB_BLOCKS :=
+-include $(sort $(wildcard rtl/*/block.mk tests/*/test.mk flow/*.mk))
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab coverage formal mutants clean \
-  $(TESTS)
+.PHONY: all lint lint-verilator lint-slang lint-format test elab elab-calc coverage formal mutants \
+  clean $(TESTS) $(LINT_BLOCKS) $(ELAB_BLOCKS)
 
 all: lint test elab coverage formal mutants
 
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format $(LINT_BLOCKS)
 
 lint-verilator:
 	@for w in $(WIDTHS); do \
@@ -57,8 +60,10 @@ lint-format:
 
 test: $(TESTS)
 
+elab: elab-calc $(ELAB_BLOCKS)
+
 # Yosys elaboration: no latch, combinational loop, undriven or multiply driven net.
-elab:
+elab-calc:
 	@mkdir -p $(BUILD)/elab
 	@for w in $(WIDTHS); do \
 	  $(YOSYS) -q -l $(BUILD)/elab/elab_$$w.log -p "read_slang --top $(TOP) -G DIGITS=$$w \

@@ -1,7 +1,8 @@
 # formal: SymbiYosys proofs of the Wishbone slave, sequencer, keypad, display and scan tick
 # control properties, one sby task per property, abc pdr (unbounded). Not part of TESTS.
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_UNITS := wb_slave useq keypad display scan_tick
+# One sby file per unit; every one in this folder runs.
+FORMAL_UNITS := $(sort $(basename $(notdir $(wildcard tests/formal/*.sby))))
 FORMAL_JOBS := 4
 SBY ?= sby
 
