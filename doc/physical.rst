@@ -159,7 +159,7 @@ specification and from integer arithmetic in the bench, never from the design:
        ``key_valid_o``, ``kp_row_o``, ``disp_com_o``, ``disp_seg_o`` and ``key_code_o`` are
        known at the end of reset and at every clock of 64 idle clocks after it
    * - ``pstore_load``
-     - the multiply program's image, ``tests/ucode/mul.hex``, written over Wishbone and
+     - the multiply program's image, ``ucode/mul.hex``, written over Wishbone and
        read back word for word (the two-wait-state read)
    * - ``mul_nines``, ``mul_digits``, ``mul_short``
      - the multiply program from entry 0 (START with IRQ_EN) on 9999999999999999 x

@@ -83,7 +83,7 @@ sequencer and top-level tests, not here.
 Top-level tests
 ---------------
 
-``make test-top`` runs ``tests/ucode/pcalc_asm.py --check`` (the committed micro-program
+``make test-top`` runs ``ucode/pcalc_asm.py --check`` (the committed micro-program
 images match their sources), then builds ``pundit_calc`` at DIGITS = 3, 12 and 16 with
 SCAN_DIV = 40 and every bound checker of ``tests/checkers/`` into one Verilator binary per
 width, ``build/top/dW/Vpundit_calc``, from ``tests/top/*.cpp``, ``tests/model/*.cpp``,
@@ -208,7 +208,7 @@ derived from it, ``RESET_OPERAND_SEED`` and ``INITIAL_STATE_OPERAND_SEED``,
 ``OPS_OPERAND_SEED`` and ``COUNTER_OPERAND_SEED``, ``EQUAL_OPERAND_SEED``,
 ``TIMING_OPERAND_SEED``, ``UCODE_OPERAND_SEED``).
 
-Micro-program sources (``tests/ucode/*.pcs``) assemble with ``tests/ucode/pcalc_asm.py``
+Micro-program sources (``ucode/*.pcs``) assemble with ``ucode/pcalc_asm.py``
 (Python standard library) into ``.hex`` images, one word per line from address 0 after a
 generated-file header. One instruction per line::
 

@@ -8,7 +8,7 @@ GLS_RESULTS = $(PNR_DIR)/results/asap7/$(TOP)/base
 GLS_NETLIST ?=
 # Must match PCALC_DIGITS in flow/asap7/config.mk.
 GLS_DIGITS ?= 16
-GLS_UCODE := tests/ucode/mul.hex
+GLS_UCODE := ucode/mul.hex
 GLS_FILES := rtl/pcalc_pkg.sv flow/gls/fakeram7_256x32.sv flow/gls/pcalc_gls_tb.sv
 IVERILOG ?= iverilog
 VVP ?= vvp

@@ -60,7 +60,7 @@ constexpr uint64_t SEED_DUNE = 0x0D0E5EED;
 constexpr uint64_t SEED_EMBER = 0x0E3BE422;
 constexpr uint64_t SEED_FJORD = 0x0F10ED5A;
 
-// Reads a .hex image written by tests/ucode/pcalc_asm.py (path relative to the repository
+// Reads a .hex image written by ucode/pcalc_asm.py (path relative to the repository
 // root; tests run from there). Lines starting with '#' or '//' are comments; one 32-bit
 // hexadecimal word per other line. An unreadable file returns an empty vector.
 std::vector<uint32_t> load_hex(const std::string& path);

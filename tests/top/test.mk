@@ -26,7 +26,7 @@ top-build: $(TOP_BINS)
 
 test-top: $(TOP_BINS)
 	@status=0; \
-	python3 tests/ucode/pcalc_asm.py --check || status=1; \
+	python3 ucode/pcalc_asm.py --check || status=1; \
 	for w in $(TOP_WIDTHS); do \
 	  $(TOP_BUILD)/d$$w/Vpundit_calc $(VERILATOR_RUN_FLAGS) || status=1; \
 	done; \

@@ -13,7 +13,7 @@ constexpr uint64_t RESET_OPERAND_SEED = RUNCTL_OPERAND_SEED ^ 0xD1;
 constexpr uint64_t INITIAL_STATE_OPERAND_SEED = RUNCTL_OPERAND_SEED ^ 0x3C;
 // Reset pulse lengths, in clocks, applied mid-program.
 constexpr int RESET_PULSES[] = {1, 5};
-// The loop words of each micro-program (tests/ucode/*.pcs, doc/isa.rst): mul add..shift,
+// The loop words of each micro-program (ucode/*.pcs, doc/isa.rst): mul add..shift,
 // div shl..sub. PC read while running is one of them.
 constexpr unsigned MUL_LOOP_FIRST = 1, MUL_LOOP_LAST = 2;
 constexpr unsigned DIV_LOOP_FIRST = 3, DIV_LOOP_LAST = 4;
@@ -69,7 +69,7 @@ PCALC_TOP_TEST(reset_mid_program) {
   Harness h(digits, SEED_DUNE, "reset_mid_program");
   ModelPair pair(h);
   uint64_t rng = RESET_OPERAND_SEED;
-  for (const char* image : {"tests/ucode/mul.hex", "tests/ucode/div.hex"}) {
+  for (const char* image : {"ucode/mul.hex", "ucode/div.hex"}) {
     const std::vector<uint32_t> program = load_hex(image);
     if (program.empty()) h.fail(std::string("cannot read ") + image);
     const bool is_mul = std::string(image).find("mul") != std::string::npos;

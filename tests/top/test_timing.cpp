@@ -121,9 +121,9 @@ std::string u128_text(u128 value) {
 
 PCALC_TOP_TEST(multiply_divide_programs) {
   Harness h(digits, SEED_CEDAR, "multiply_divide_programs");
-  const std::vector<uint32_t> mul = load_hex("tests/ucode/mul.hex");
-  const std::vector<uint32_t> div = load_hex("tests/ucode/div.hex");
-  if (mul.empty() || div.empty()) h.fail("cannot read tests/ucode/mul.hex or div.hex (run from the repository root)");
+  const std::vector<uint32_t> mul = load_hex("ucode/mul.hex");
+  const std::vector<uint32_t> div = load_hex("ucode/div.hex");
+  if (mul.empty() || div.empty()) h.fail("cannot read ucode/mul.hex or div.hex (run from the repository root)");
   uint64_t rng = UCODE_OPERAND_SEED;
   const uint64_t nines = all_nines(digits);
   uint64_t mul_worst = 0;

@@ -21,7 +21,7 @@ keyboard scan and display circuits*; they are not part of this repository.
   START to irq_o, `make test-top`), in the listings' result format, with true decimal
   results for negative multiples of ten (see `doc/alu.rst`).
 - The sequencer issues one instruction per clock with no bubble on taken branches, and
-  the multiply and divide micro-programs in `tests/ucode/` meet their budgets. Worst cases
+  the multiply and divide micro-programs in `ucode/` meet their budgets. Worst cases
   seen by `make test-top`: multiply 164 cycles at DIGITS = 16 (limit 10*DIGITS+8 = 168),
   divide 199 (limit 12*DIGITS+8 = 200).
 - Each display digit is lit for exactly SCAN_DIV clocks, and a press held past 61 ticks
@@ -56,7 +56,7 @@ keyboard scan and display circuits*; they are not part of this repository.
 | `tests/model/` | C++ reference models: arithmetic, sequencer, scan timing; keypad plant, display capture |
 | `tests/checkers/` | bound SVA checker modules and their bind files (test builds only) |
 | `tests/cases/` | vector files and the script that writes them, checked against Python's `decimal` |
-| `tests/ucode/` | micro-program sources, the assembler and the assembled images it generates |
+| `ucode/` | micro-programs (sources, the assembler and the assembled images it generates) |
 | `flow/` | ASAP7 flow settings and constraints (`make pnr`), the ALU depth report (`make alu-depth`) |
 | `lint/` | Verilator lint waivers, each with its reason |
 
