@@ -18,6 +18,8 @@ as "the listings".
    units
    host
    isa
+   ucode
+   calculator
    pipeline
    alu
    scan
