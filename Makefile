@@ -9,7 +9,7 @@ TOP := pundit_calc
 WIDTHS := 3 12 16
 RTL_FILES := $(shell grep -v -e '^\s*\#' -e '^\s*$$' rtl/files.f)
 CHECKER_FILES := $(sort $(wildcard tests/checkers/*.sv))
-SV_FILES := $(sort $(wildcard rtl/*.sv rtl/*/*.sv tests/*/*.sv flow/*/*.sv))
+SV_FILES := $(sort $(wildcard rtl/*.sv rtl/*/*.sv tests/*/*.sv tests/*/*/*.sv flow/*/*.sv))
 LINT_WAIVERS := lint/verilator_waivers.vlt
 
 VERILATOR ?= verilator
