@@ -26,6 +26,8 @@ as "the listings".
    core
    physical
    verification
+   family
+   vfd
 
 Block diagram
 -------------

@@ -5,7 +5,7 @@ One module per file under ``rtl/``; ``rtl/files.f`` lists them in compile order.
 talk through the interfaces below (``rtl/pcalc_*_if.sv``); the top level ``pundit_calc``
 has flat ports only. The package ``pcalc_pkg`` holds every encoding and field position.
 
-=.. list-table::
+.. list-table::
    :header-rows: 1
    :widths: 20 25 55
 

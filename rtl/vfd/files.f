@@ -1,0 +1,8 @@
+# pundit_vfd RTL file list, in compile order.
+rtl/vfd/pvfd_pkg.sv
+rtl/common/pcom_reg_if.sv
+rtl/vfd/pvfd_cfg_if.sv
+rtl/vfd/pvfd_bank_if.sv
+rtl/vfd/pvfd_front_if.sv
+rtl/vfd/pvfd_scan_if.sv
+rtl/vfd/pvfd_fil_if.sv
