@@ -27,6 +27,7 @@ as "the listings".
    physical
    verification
    family
+   norm
    vfd
 
 Block diagram

@@ -1,0 +1,869 @@
+pundit_norm: decimal normalizer
+===============================
+
+``pundit_norm`` is a companion block of the same chip family, usable alone. It takes a raw
+decimal result, as a multiply or divide leaves it (a wide BCD integer coefficient and a
+power-of-ten exponent), and turns it into what a calculator displays: OUT_DIGITS digits
+with the leading digit non-zero, a decimal point position and an exponent, rounded in one
+of five modes and presented in scientific (SCI), engineering (ENG) or fixed-point (FIX)
+notation. It has no host port: a valid/ready stream in, a valid/ready stream out, and the
+format, precision, rounding mode and a tag travel with each operand.
+
+One clock ``clk_i`` (400 MHz on ASAP7, slow corner), one synchronous active-high reset
+``rst_i``. One operand is accepted every clock, every result is presented 4 clocks after its
+operand was accepted (later only under back-pressure), and every output is a flop.
+
+::
+
+   in_* ──► pnorm_input ──op_bus──► pnorm_stage_a ──lz_bus──► pnorm_stage_b ──sh_bus──┐
+            skid entry,             BCD check, zero,          digit shift, rounding    │
+            rank 1                  leading-zero count,       position, exponent       │
+                                    decode (rank 2)           (rank 3)                 │
+   ┌───────────────────────────────────────────────────────────────────────────────────┘
+   └──► pnorm_stage_c ──rnd_bus──► pnorm_stage_d ──► out_*
+        round digit, decision,     renormalise, ENG and FIX placement,
+        increment (rank 4)         fallback, range, result select (rank 5)
+
+   ready runs the other way, from out_ready_i through every bus to in_ready_o's flop.
+
+Parameters
+----------
+
+========== ======= ======================================= ==========================================
+name       default legal range                             meaning
+========== ======= ======================================= ==========================================
+IN_DIGITS  24      4 .. 32                                 BCD digits of the input coefficient
+OUT_DIGITS 12      3 .. 16                                 BCD digits of the output coefficient
+EXP_W      10      6 .. 16                                 bits of the input and output exponents
+EMIN       -99     2 - 2^(EXP_W-1) .. 1 - OUT_DIGITS       smallest exponent of a non-zero result
+EMAX       99      OUT_DIGITS - 1 .. 2^(EXP_W-1) - 1       largest exponent of a result
+TAG_W      8       1 .. 32                                 bits of the tag carried with each operand
+========== ======= ======================================= ==========================================
+
+Elaboration fails (``$fatal``) outside any range. EMIN's lower bound lets ENG present
+EMIN - 2 in EXP_W bits; the bounds next to OUT_DIGITS keep every FIX result that fits the
+field inside EMIN .. EMAX, so FIX never overflows or underflows unless it falls back to
+SCI. The package ``pnorm_pkg`` holds the ranges, the defaults and the bound functions.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 68
+
+   * - port
+     - dir
+     - meaning
+   * - clk_i
+     - in
+     - the clock
+   * - rst_i
+     - in
+     - synchronous reset, active high
+   * - in_valid_i
+     - in
+     - an operand is offered
+   * - in_ready_o
+     - out
+     - the block takes an offered operand at this edge; from a flop
+   * - in_sign_i
+     - in
+     - 1 for a negative operand
+   * - in_coef_i[4*IN_DIGITS-1:0]
+     - in
+     - coefficient C, BCD, digit i in bits 4i+3 .. 4i, digit 0 least significant
+   * - in_exp_i[EXP_W-1:0]
+     - in
+     - exponent E, two's complement, any value
+   * - in_format_i[1:0]
+     - in
+     - ``fmt_e``: 0 SCI, 1 ENG, 2 FIX; 3 is reserved and acts as SCI
+   * - in_prec_i[4:0]
+     - in
+     - significant digits (SCI, ENG) or decimals (FIX); clamped, see below
+   * - in_round_i[2:0]
+     - in
+     - ``rnd_e``: the rounding mode; 5 .. 7 are reserved and act as 0 (RND_HALF_UP)
+   * - in_tag_i[TAG_W-1:0]
+     - in
+     - any value; comes back unchanged with the operand's result
+   * - out_valid_o
+     - out
+     - a result is presented; from a flop
+   * - out_ready_i
+     - in
+     - the consumer takes the presented result at this edge
+   * - out_sign_o
+     - out
+     - 1 for a negative result (never for a zero result)
+   * - out_coef_o[4*OUT_DIGITS-1:0]
+     - out
+     - coefficient K, BCD, digit OUT_DIGITS-1 (the top nibble) leading
+   * - out_exp_o[EXP_W-1:0]
+     - out
+     - exponent X, two's complement: the power of ten a display shows
+   * - out_point_o[5:0]
+     - out
+     - decimal point position P, two's complement: K's digits left of the point
+   * - out_tag_o[TAG_W-1:0]
+     - out
+     - the operand's tag
+   * - out_flags_o[5:0]
+     - out
+     - bit 0 inexact, 1 overflow, 2 underflow, 3 invalid, 4 zero, 5 fallback
+
+All out_* signals are driven from flops of the output rank.
+
+What the fields mean
+--------------------
+
+The input stands for x = (-1)^S × C × 10^E, with S = ``in_sign_i``, C the IN_DIGITS-digit
+integer in ``in_coef_i`` and E = ``in_exp_i``. Leading zero digits are allowed and carry
+no meaning; a coefficient of all zeros is the number zero whatever S and E are.
+
+The output stands for
+
+   y = (-1)^s × 0.K × 10^(P + X)
+
+where K = k(OUT_DIGITS-1) k(OUT_DIGITS-2) ... k(0) are the digits of ``out_coef_o``,
+0.K is K × 10^-OUT_DIGITS, P = ``out_point_o`` and X = ``out_exp_o``. The leading digit
+k(OUT_DIGITS-1) is non-zero unless y is zero. The significant digits are left-aligned and
+every digit after them is zero. A display shows the first P digits of K, the point, as
+many further digits as the requested precision calls for and, for SCI and ENG, the
+exponent X. For P ≤ 0 (FIX only) it shows "0.", then -P zeros, then K. The adjusted
+exponent of y (its exponent in SCI) is always e = P + X - 1.
+
+======== ====================== ====================== =====================================
+format   P (``out_point_o``)    X (``out_exp_o``)      digits of K that may be non-zero
+======== ====================== ====================== =====================================
+SCI p    1                      e                      the first p
+ENG p    (e mod 3) + 1: 1 .. 3  e - (e mod 3)          the first p (P may exceed p)
+FIX d    e + 1, at most         0                      the first P + d (digits down to
+         OUT_DIGITS - d                                10^-d)
+======== ====================== ====================== =====================================
+
+e mod 3 is 0, 1 or 2 for every e (floor division: -1 mod 3 = 2, so 0.5 in ENG is 500 E-3).
+
+Precision
+~~~~~~~~~
+
+``in_prec_i`` is five bits, 0 to 31. Values outside a format's range are clamped, with
+no flag:
+
+========= ===================== ======================================================
+format    meaning of prec       value used
+========= ===================== ======================================================
+SCI, ENG  significant digits p  p = 1 for 0; p = OUT_DIGITS above OUT_DIGITS
+FIX       decimals d            d = OUT_DIGITS - 1 above OUT_DIGITS - 1; 0 is legal
+========= ===================== ======================================================
+
+FIX therefore always leaves at least one integer position, so a value under 1 always
+fits.
+
+Formats
+-------
+
+All examples are at the defaults (IN_DIGITS 24, OUT_DIGITS 12, EMIN -99, EMAX 99),
+rounding RND_HALF_UP unless the row says otherwise. x is written as C e E; K is the
+twelve-digit ``out_coef_o``; "shown" is how a display reads the result.
+
+SCI
+~~~
+
+x is rounded to p significant digits; P = 1 and X is the adjusted exponent of the rounded
+value. A carry out of the rounding (9.995 to 10.0) renormalises: K becomes 1 followed by
+zeros and X grows by one.
+
+=============== === =============== === === ======== ========================
+x               p   K               P   X   flags    shown
+=============== === =============== === === ======== ========================
+123456 e0       3   123000000000    1   5   inexact  ``1.23 E5``
+9995 e-3        3   100000000000    1   1   inexact  ``1.00 E1``
+5 e0            3   500000000000    1   0            ``5.00 E0``
+5 e0            0   500000000000    1   0            ``5. E0`` (p clamped to 1)
+7 e0            20  700000000000    1   0            ``7.00000000000 E0`` (12)
+=============== === =============== === === ======== ========================
+
+ENG
+~~~
+
+x is rounded to p significant digits exactly as in SCI; then X is the adjusted exponent
+rounded down to a multiple of three and P = 1, 2 or 3. When P > p the integer digits
+after the p-th are zeros (12345 to one digit is 10 E3).
+
+=============== === ========== ============== === === ======== ================
+x               p   mode       K              P   X   flags    shown
+=============== === ========== ============== === === ======== ================
+12345 e0        4   HALF_UP    123500000000   2   3   inexact  ``12.35 E3``
+123 e-6         3   HALF_UP    123000000000   3   -6           ``123. E-6``
+99996 e-2       4   HALF_UP    100000000000   1   3   inexact  ``1.000 E3``
+12345 e0        1   HALF_UP    100000000000   2   3   inexact  ``10. E3``
+-47 e-3         2   HALF_EVEN  470000000000   2   -3           ``-47. E-3``
+5 e-1           1   HALF_UP    500000000000   3   -3           ``500. E-3``
+=============== === ========== ============== === === ======== ================
+
+FIX
+~~~
+
+x is rounded to d decimals (to a multiple of 10^-d). The field has OUT_DIGITS - d integer
+positions and d decimal positions; X = 0 and P is the number of integer digits, which is
+zero or negative for a value under 1 (0.5 has P = 0, 0.05 has P = -1). A non-zero value
+that rounds to zero gives the vanished result: zero with the inexact flag.
+
+=================== === ========== ============== ===== === ============== ====================
+x                   d   mode       K              P     X   flags          shown
+=================== === ========== ============== ===== === ============== ====================
+314159 e-5          2   HALF_UP    314000000000   1     0   inexact        ``3.14``
+5 e-2               2   HALF_UP    500000000000   -1    0                  ``0.05``
+99996 e-3           2   HALF_UP    100000000000   3     0   inexact        ``100.00``
+4 e-3               2   HALF_UP    000000000000   1     0   zero, inexact  ``0.00``
+4 e-3               2   CEILING    100000000000   -1    0   inexact        ``0.01``
+-4 e-3              2   FLOOR      100000000000   -1    0   inexact        ``-0.01``
+15 e-3              2   HALF_EVEN  200000000000   -1    0   inexact        ``0.02``
+1 e-9               2   CEILING    100000000000   -1    0   inexact        ``0.01``
+1234 e5             0   HALF_UP    123400000000   9     0                  ``123400000.``
+1234567890125 e-1   0   HALF_EVEN  123456789012   12    0   inexact        ``123456789012.``
+9999999999996 e-3   2   DOWN       999999999999   10    0   inexact        ``9999999999.99``
+=================== === ========== ============== ===== === ============== ====================
+
+FIX fallen back to SCI
+~~~~~~~~~~~~~~~~~~~~~~
+
+When the rounded value's integer part has more than OUT_DIGITS - d digits, the result is
+SCI with p = OUT_DIGITS instead, rounded once from x in the requested mode (never from
+the FIX-rounded value), and the fallback flag is set. The check uses the integer part
+after rounding, so 9999999999.996 with d = 2 falls back (it rounds to 10000000000.00,
+eleven integer digits for ten positions) while the same value rounded toward zero fits.
+
+=================== === ========== ============== === === ==================
+x                   d   mode       K              P   X   flags
+=================== === ========== ============== === === ==================
+12345678901 e0      2   HALF_UP    123456789010   1   10  fallback
+9999999999996 e-3   2   HALF_UP    100000000000   1   10  fallback, inexact
+123 e0              15  HALF_UP    123000000000   1   2   fallback (d = 11)
+=================== === ========== ============== === === ==================
+
+Rounding modes
+--------------
+
+The mode decides, from the digits discarded, whether the kept magnitude goes up by one in
+its last kept place. r is the first discarded digit, "rest" says whether any later
+discarded digit is non-zero, and odd says the last kept digit is odd (a FIX result with no
+kept digit counts as even).
+
+============ ============== ===================== ==========================================
+code         ``rnd_e``      Python decimal        magnitude rounds up when
+============ ============== ===================== ==========================================
+0            RND_HALF_UP    ROUND_HALF_UP         r ≥ 5 (ties away from zero)
+1            RND_HALF_EVEN  ROUND_HALF_EVEN       r > 5, or r = 5 and (rest or odd)
+2            RND_DOWN       ROUND_DOWN            never (toward zero)
+3            RND_CEILING    ROUND_CEILING         anything discarded and the sign positive
+4            RND_FLOOR      ROUND_FLOOR           anything discarded and the sign negative
+5 .. 7       as code 0      ROUND_HALF_UP         r ≥ 5
+============ ============== ===================== ==========================================
+
+The result is inexact exactly when anything discarded is non-zero. SCI with p = 1:
+
+======= ======== ========= ====== ======== ======
+x       HALF_UP  HALF_EVEN DOWN   CEILING  FLOOR
+======= ======== ========= ====== ======== ======
+2.5     3        2         2      3        2
+-2.5    -3       -2        -2     -2       -3
+3.5     4        4         3      4        3
+2.51    3        3         2      3        2
+======= ======== ========= ====== ======== ======
+
+Flagged results
+---------------
+
+Checked in this order; the first that applies gives the result. e is the adjusted
+exponent after rounding and after any fallback.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 27 9 14 6 9 22
+
+   * - result
+     - when
+     - sign
+     - K
+     - P
+     - X
+     - flags
+   * - invalid
+     - a nibble of ``in_coef_i`` is 10 .. 15 (any digit, leading zeros included)
+     - 0
+     - 0
+     - 1
+     - 0
+     - invalid only
+   * - zero
+     - C = 0
+     - 0
+     - 0
+     - 1
+     - 0
+     - zero only
+   * - vanished
+     - FIX: x ≠ 0 rounds to 0
+     - 0
+     - 0
+     - 1
+     - 0
+     - zero, inexact
+   * - overflow
+     - e > EMAX
+     - S
+     - OUT_DIGITS nines
+     - 1
+     - EMAX
+     - overflow, inexact; fallback if FIX fell back
+   * - underflow
+     - e < EMIN (SCI, ENG)
+     - 0
+     - 0
+     - 1
+     - 0
+     - underflow, inexact, zero
+   * - fallback
+     - FIX: integer part over OUT_DIGITS - d digits
+     - S
+     - SCI, p = OUT_DIGITS
+     - 1
+     - e
+     - fallback; inexact if rounded
+   * - normal
+     - otherwise
+     - S
+     - per format
+     - per format
+     - per format
+     - inexact if rounded
+
+The tag always comes back. An invalid operand changes nothing else: the operands before
+and after it flow as if it were any other. Every zero result is positive zero with P = 1
+and X = 0, and the zero flag is set exactly when the result is the number zero (zero,
+vanished, underflow). The range is checked after rounding, as Python decimal's context
+checks Emax: 9.9996 E99 to four digits overflows, 9.9999 E-100 to three digits gives
+1.00 E-99 and does not underflow.
+
+============== ====== ============ =============== === ===== =========================
+x              fmt p  mode         K               P   X     flags
+============== ====== ============ =============== === ===== =========================
+99996 e95      SCI 4  HALF_UP      999999999999    1   99    overflow, inexact
+-5 e100        ENG 3  HALF_UP      999999999999    1   99    overflow, inexact (sign 1)
+1234 e-103     SCI 3  HALF_UP      000000000000    1   0     underflow, inexact, zero
+99999 e-104    SCI 3  HALF_UP      100000000000    1   -99   inexact
+-99999 e-104   SCI 3  DOWN         000000000000    1   0     underflow, inexact, zero
+-0 e50         SCI 3  HALF_UP      000000000000    1   0     zero (sign 0)
+1A e0          SCI 3  HALF_UP      000000000000    1   0     invalid
+============== ====== ============ =============== === ===== =========================
+
+Reference computation with Python decimal
+-----------------------------------------
+
+Every result is computable with Python's ``decimal`` module. Let
+x = ``Decimal((S, digits of C, E))``, R the mode's Python name, p and d the clamped
+precision, and W = ``Context(prec=p, rounding=R, Emin=-10**9, Emax=10**9)``; the wide
+Emin and Emax keep decimal's own range handling out of the way, the block's range check
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 50 38
+
+   * - format
+     - rounded value
+     - P and X
+   * - SCI p
+     - r = W.plus(x), e = r.adjusted()
+     - P = 1, X = e
+   * - ENG p
+     - r = W.plus(x), e = r.adjusted()
+     - P = e % 3 + 1, X = e - e % 3
+   * - FIX d
+     - q = x.quantize(Decimal(1).scaleb(-d), rounding=R), in a context of the same Emin
+       and Emax and prec ≥ IN_DIGITS + 2^(EXP_W-1) + 16; q == 0 is the vanished result;
+       e = q.adjusted()
+     - if e + 1 ≤ OUT_DIGITS - d: P = e + 1, X = 0
+   * - FIX fallback
+     - otherwise: r = W.plus(x) with prec = OUT_DIGITS, e = r.adjusted()
+     - P = 1, X = e
+
+K is the digit tuple of r (or q) with trailing zeros removed, padded with zeros on the
+right to OUT_DIGITS digits. inexact is r != x (q != x). Then, in the order of the flagged
+results table (invalid and zero are decided from C first): e > EMAX gives the overflow
+result, e < EMIN the underflow result. Where
+Python differs: it keeps the sign of a zero (-0.00), rounds an overflow to Infinity or to
+its largest value by mode and has subnormals; the block gives positive zero, the
+saturated overflow result and flushes underflow to zero, as the table above says.
+
+Units and interfaces
+--------------------
+
+One module per file under ``rtl/norm/``; ``rtl/norm/files.f`` lists them in compile
+order. The five stage units hold the pipeline ranks and talk through the four stage
+interfaces; each stage instantiates its combinational leaf units, which have flat ports
+(as ``pcalc_alu`` does inside ``pcalc_exec``). The top ``pundit_norm`` has flat ports,
+checks the parameters and instantiates the stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 55
+
+   * - unit
+     - file
+     - job
+   * - pundit_norm
+     - rtl/norm/pundit_norm.sv
+     - top: flat ports, parameter checks, the four interfaces, the five stages
+   * - pnorm_input
+     - rtl/norm/pnorm_input.sv
+     - rank 1 and the input skid entry; ``in_ready_o``
+   * - pnorm_stage_a
+     - rtl/norm/pnorm_stage_a.sv
+     - BCD check, zero test, leading-zero count, format and mode decode; rank 2
+   * - pnorm_stage_b
+     - rtl/norm/pnorm_stage_b.sv
+     - digit shift, rounding position, exponent before rounding; rank 3
+   * - pnorm_stage_c
+     - rtl/norm/pnorm_stage_c.sv
+     - round digit and sticky select, rounding decision, increment; rank 4
+   * - pnorm_stage_d
+     - rtl/norm/pnorm_stage_d.sv
+     - renormalise, exponent adjust, ENG and FIX placement, fallback, range, result
+       select; rank 5, which drives the out_* ports
+   * - pnorm_lzc
+     - rtl/norm/pnorm_lzc.sv
+     - leaf: leading-zero digit count, a tree
+   * - pnorm_shift
+     - rtl/norm/pnorm_shift.sv
+     - leaf: digit barrel shifter in log2 stages, round digit, sticky
+   * - pnorm_plan
+     - rtl/norm/pnorm_plan.sv
+     - leaf: precision clamp, kept digit count, FIX fit before rounding, exponent
+   * - pnorm_round
+     - rtl/norm/pnorm_round.sv
+     - leaf: round digit and sticky at the kept position, decision for five modes
+   * - pnorm_incr
+     - rtl/norm/pnorm_incr.sv
+     - leaf: BCD incrementer, carry of a run of nines from a prefix tree
+   * - pnorm_renorm
+     - rtl/norm/pnorm_renorm.sv
+     - leaf: one-digit shift and exponent plus one on a carry out
+   * - pnorm_format
+     - rtl/norm/pnorm_format.sv
+     - leaf: late fallback, P and X for SCI, ENG and FIX
+   * - pnorm_range
+     - rtl/norm/pnorm_range.sv
+     - leaf: EMIN and EMAX checks
+
+Stage interfaces
+~~~~~~~~~~~~~~~~
+
+Each interface has modports ``source`` (the rank that drives valid and the payload),
+``sink`` (the next stage, which drives ready) and ``monitor`` (all inputs, for checkers).
+Instances in ``pundit_norm`` are ``op_bus``, ``lz_bus``, ``sh_bus`` and ``rnd_bus``.
+LZC_W = $clog2(IN_DIGITS + 1), KEEP_W = $clog2(OUT_DIGITS + 1), XEXP_W = EXP_W + 2 (the
+guard bits hold E + IN_DIGITS, the rounding carry and E + d). Payload fields are
+meaningful only with valid; when bad or zero is set, the fields after them in the
+pipeline are don't-care and stage D ignores them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - interface
+     - signal
+     - meaning
+   * - pnorm_op_if
+     - valid, ready
+     - rank 1 holds an operand; stage A's rank can take it
+   * -
+     - sign, coef[4*IN_DIGITS-1:0], exp[EXP_W-1:0], fmt_code[1:0], prec[4:0],
+       rnd_code[2:0], tag[TAG_W-1:0]
+     - the input fields as accepted
+   * - pnorm_lz_if
+     - valid, ready
+     - rank 2 holds an operand; stage B's rank can take it
+   * -
+     - sign, coef, exp, prec, tag
+     - passed on
+   * -
+     - fmt (``fmt_e``), rnd (``rnd_e``)
+     - decoded: format code 3 gives FMT_SCI, mode codes 5 .. 7 RND_HALF_UP
+   * -
+     - bad
+     - a nibble of coef is over 9
+   * -
+     - zero
+     - every digit of coef is 0
+   * -
+     - lzc[LZC_W-1:0]
+     - zero digits above the most significant non-zero digit; IN_DIGITS when zero
+   * - pnorm_sh_if
+     - valid, ready
+     - rank 3 holds an operand; stage C's rank can take it
+   * -
+     - sign, fmt, rnd, tag, bad, zero
+     - passed on
+   * -
+     - window[4*OUT_DIGITS-1:0]
+     - the OUT_DIGITS most significant digits of the normalized coefficient, leading
+       digit on top
+   * -
+     - round_digit[3:0], sticky
+     - the digit after the window, and whether any digit after that is non-zero
+   * -
+     - keep[KEEP_W-1:0]
+     - how many window digits the result keeps, from the top: 0 .. OUT_DIGITS
+   * -
+     - below
+     - FIX: the value is under a tenth of 10^-d (k < 0 below): its round digit is 0 and
+       the rest non-zero
+   * -
+     - nofit
+     - FIX: the integer part does not fit even before rounding
+   * -
+     - exp_adj[XEXP_W-1:0]
+     - adjusted exponent before rounding, e0 (-d - 1 when below)
+   * - pnorm_rnd_if
+     - valid, ready
+     - rank 4 holds an operand; stage D's rank can take it
+   * -
+     - sign, fmt, tag, bad, zero, nofit, exp_adj
+     - passed on
+   * -
+     - digits[4*OUT_DIGITS-1:0]
+     - the window after rounding: kept digits incremented or not, the others 0
+   * -
+     - carry
+     - the increment carried out of the top kept digit (all kept digits were 9, or
+       keep was 0 and the value rounded up)
+   * -
+     - inexact
+     - something non-zero was discarded
+   * -
+     - vanished
+     - keep was 0 and the value did not round up: the FIX value is zero
+   * -
+     - keep_full
+     - keep was OUT_DIGITS
+
+Unit ports
+~~~~~~~~~~
+
+Stage units take ``clk_i`` and ``rst_i``; leaves are combinational.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - unit
+     - parameters; ports
+   * - pundit_norm
+     - IN_DIGITS, OUT_DIGITS, EXP_W, EMIN, EMAX, TAG_W; the ports above
+   * - pnorm_input
+     - IN_DIGITS, EXP_W, TAG_W; ``in_valid_i``, ``in_ready_o``, ``in_sign_i``,
+       ``in_coef_i``, ``in_exp_i``, ``in_format_i``, ``in_prec_i``, ``in_round_i``,
+       ``in_tag_i``, ``pnorm_op_if.source op_out``
+   * - pnorm_stage_a
+     - IN_DIGITS, EXP_W, TAG_W; ``pnorm_op_if.sink op_in``, ``pnorm_lz_if.source lz_out``
+   * - pnorm_stage_b
+     - IN_DIGITS, OUT_DIGITS, EXP_W, TAG_W; ``pnorm_lz_if.sink lz_in``,
+       ``pnorm_sh_if.source sh_out``
+   * - pnorm_stage_c
+     - OUT_DIGITS, EXP_W, TAG_W; ``pnorm_sh_if.sink sh_in``, ``pnorm_rnd_if.source rnd_out``
+   * - pnorm_stage_d
+     - OUT_DIGITS, EXP_W, EMIN, EMAX, TAG_W; ``pnorm_rnd_if.sink rnd_in``, ``out_ready_i``,
+       ``out_valid_o``, ``out_sign_o``, ``out_coef_o``, ``out_exp_o``, ``out_point_o``,
+       ``out_tag_o``, ``out_flags_o``
+   * - pnorm_lzc
+     - DIGITS; ``coef_i[4*DIGITS-1:0]``, ``count_o[$clog2(DIGITS+1)-1:0]``, ``zero_o``
+   * - pnorm_shift
+     - IN_DIGITS, OUT_DIGITS; ``coef_i``, ``amount_i[LZC_W-1:0]``, ``window_o``,
+       ``round_digit_o[3:0]``, ``sticky_o``
+   * - pnorm_plan
+     - IN_DIGITS, OUT_DIGITS, EXP_W; ``exp_i``, ``lzc_i``, ``fmt_i``, ``prec_i``,
+       ``keep_o``, ``below_o``, ``nofit_o``, ``exp_adj_o[XEXP_W-1:0]``
+   * - pnorm_round
+     - OUT_DIGITS; ``window_i``, ``round_digit_i``, ``sticky_i``, ``keep_i``, ``below_i``,
+       ``sign_i``, ``rnd_i``, ``skip_o[OUT_DIGITS-1:0]``, ``round_up_o``, ``inexact_o``
+   * - pnorm_incr
+     - DIGITS; ``digits_i[4*DIGITS-1:0]``, ``skip_i[DIGITS-1:0]``, ``inc_i``,
+       ``digits_o``, ``carry_o``
+   * - pnorm_renorm
+     - OUT_DIGITS, EXP_W; ``digits_i``, ``carry_i``, ``exp_adj_i``, ``coef_o``,
+       ``exp_adj_o``
+   * - pnorm_format
+     - OUT_DIGITS, EXP_W; ``fmt_i``, ``nofit_i``, ``keep_full_i``, ``carry_i``,
+       ``exp_adj_i``, ``fallback_o``, ``point_o[5:0]``, ``exp_o[XEXP_W-1:0]``
+   * - pnorm_range
+     - EXP_W, EMIN, EMAX; ``exp_adj_i``, ``overflow_o``, ``underflow_o``
+
+Datapath
+--------
+
+Stage A: check and count
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+bad is the OR over all IN_DIGITS nibbles of bit 3 and (bit 2 or bit 1). ``pnorm_lzc``
+marks each digit non-zero (OR of its four bits) and merges neighbours in a tree of
+$clog2(IN_DIGITS) levels: a pair's count is the upper count when the upper half has a
+non-zero digit, else the upper half's width plus the lower count, and a pair is zero when
+both halves are. Widths that are not a power of two are padded below digit 0 with
+non-zero digits, so an all-zero coefficient counts IN_DIGITS. No level depends on a
+digit-by-digit chain.
+
+Stage B: shift and plan
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``pnorm_shift`` moves the coefficient up by lzc digits, so its leading digit is on top,
+in LZC_W stages of 2:1 digit multiplexers (stage j moves by 2^j digits, zeros enter at
+digit 0). Below the IN_DIGITS digits zeros extend it to at least OUT_DIGITS + 1 digits.
+window is the top OUT_DIGITS digits, round_digit the next and sticky the OR of all the
+rest; an amount of IN_DIGITS or more gives zeros. sticky may come from a mask of the
+unshifted coefficient in parallel with the shift; either way it is one bit.
+
+``pnorm_plan`` works in XEXP_W-bit two's complement. The value has n = IN_DIGITS - lzc
+significant digits and adjusted exponent e0 = E + n - 1.
+
+========= ======================================= ====== ===== ===== ===========
+format    condition (k = e0 + 1 + d)              keep   below nofit exp_adj
+========= ======================================= ====== ===== ===== ===========
+SCI, ENG  always                                  p      0     0     e0
+FIX       0 ≤ k ≤ OUT_DIGITS                      k      0     0     e0
+FIX       k > OUT_DIGITS                          OUT    0     1     e0
+FIX       k < 0                                   0      1     0     -d - 1
+========= ======================================= ====== ===== ===== ===========
+
+keep = OUT_DIGITS with nofit is the fallback's SCI rounding to OUT_DIGITS digits, which
+the same datapath then does. k is E + IN_DIGITS - lzc + d: one carry-save layer and one
+adder.
+
+Stage C: round and increment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Window digits are numbered 0 (bottom) to OUT_DIGITS - 1 (top); the kept digits are the
+top keep digits, and digit t = OUT_DIGITS - keep is the last kept place. ``pnorm_round``
+forms skip[i] = (i < t), then:
+
+============ ====================== ======================================== ============
+case         round digit r          rest                                     odd
+============ ====================== ======================================== ============
+below        0                      1                                        0
+keep = OUT   round_digit            sticky                                   digit 0 bit 0
+keep < OUT   window digit t - 1     sticky, round_digit, digits below t - 1  digit t bit 0
+                                    (any non-zero)                           (0 if keep 0)
+============ ====================== ======================================== ============
+
+inexact = (r ≠ 0) or rest, and round_up follows the rounding modes table with sign.
+``pnorm_incr`` adds round_up in place t without a ripple: a skipped digit or a 9
+propagates, p(i) = skip[i] or digit i = 9; the carry into digit i is
+round_up AND p(0) AND ... AND p(i-1), every prefix AND from one parallel-prefix tree of
+$clog2(OUT_DIGITS) levels (Kogge-Stone or Sklansky; the choice and its reason go into the
+unit's header, as for the arithmetic unit's tree). A kept digit becomes digit + 1 when its
+carry is set (9 becomes 0), skipped digits become 0, and carry is the prefix over all
+digits. As in ``pcalc_alu``, both candidates of every digit exist before its carry, which
+only drives a select. The prefix tree runs in parallel with the round-digit select, so
+only the final AND with round_up is in series. vanished = (keep = 0) and not round_up;
+keep_full = (keep = OUT_DIGITS).
+
+Stage D: place, check, select
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pnorm_renorm``: on carry, coef = {1, digits[top .. digit 1]} (all kept digits are 0, so
+this is 1 followed by zeros) and e = exp_adj + 1; otherwise coef = digits and e = exp_adj.
+That covers 9.99 to 10.0 and a FIX value of no kept digits rounding up to 10^-d.
+``pnorm_format``: fallback = FIX and (nofit or (keep_full and carry)), the second term
+being a FIX value whose rounding carried one digit past the field; presented as SCI when
+fallback is set, and P, X from the format table. e mod 3 may come from e0 mod 3 in
+parallel with the increment. ``pnorm_range``: overflow = e > EMAX, underflow = e < EMIN.
+The stage then selects the result in the order of the flagged results table and loads
+rank 5; X is truncated to EXP_W bits and P to six, both in range whenever they are used.
+
+Pipeline
+--------
+
+Five ranks, four logic stages between them, all flops of one clock:
+
+====== ================== ====================================================== ==========
+rank   loaded by          holds                                                  planned
+====== ================== ====================================================== ==========
+1      pnorm_input        the input fields as offered (no logic on the input     ports only
+                          ports but the enable)
+2      pnorm_stage_a      decoded codes, bad, zero, lzc                          ~10 gates
+3      pnorm_stage_b      window, round digit, sticky, keep, below, nofit, e0    ~16 gates
+4      pnorm_stage_c      rounded digits, carry, inexact, vanished               ~16 gates
+5      pnorm_stage_d      the out_* ports                                        ~18 gates
+====== ================== ====================================================== ==========
+
+"planned" is the intended logic depth at IN_DIGITS 32 and OUT_DIGITS 16 in simple gates,
+not a timed figure; with a 32-bit binary add near 1.1 ns at the slow corner, each stage
+is planned well under the 2.5 ns clock. Stage B is the widest: six multiplexer levels on
+128 bits, with the shift amount buffered to 128 loads, beside the 12-bit exponent
+arithmetic. The layout flow's slack is the figure that counts.
+
+::
+
+   edge         t     t+1    t+2    t+3    t+4    t+5
+   operand k    R1    R2     R3     R4     R5 ──► out_valid_o, transferred at t+5 if out_ready_i
+   operand k+1        R1     R2     R3     R4     R5
+   operand k+2               R1     R2     R3     R4   ...
+
+Latency: an operand accepted at edge t (``in_valid_i`` and ``in_ready_o`` both high) is
+in rank 5, with ``out_valid_o`` high, from edge t + 4. With ``out_ready_i`` high it is
+always 4 clocks; back-pressure only adds the clocks its rank waits.
+
+Handshake
+---------
+
+A transfer happens at a rising edge with valid and ready both high, on either side.
+
+* Input side. ``in_ready_o`` comes from a flop and does not depend on ``in_valid_i``. The
+  block samples the in_* fields only at a transfer edge and assumes nothing else: a source
+  may change or withdraw an operand it has not yet transferred.
+* Output side. ``out_valid_o`` and every out_* field come from rank 5. Once
+  ``out_valid_o`` is high it stays high, and every field stays unchanged, until the edge
+  that transfers it. ``out_valid_o`` does not depend on ``out_ready_i``; a consumer may
+  hold ``out_ready_i`` high, low, or raise it only after ``out_valid_o``.
+* Order. Exactly one result per accepted operand, in acceptance order; nothing is lost,
+  duplicated or reordered, invalid operands included.
+
+Each rank r (2 .. 5) moves with its own ready: ready(r) = not valid(r) or ready(r + 1),
+with ready(6) = ``out_ready_i``; at each edge valid(r) takes valid(r - 1) when ready(r),
+and the payload loads on a transfer. So a held output stalls only the ranks behind it that
+are full, and empty ranks fill (bubbles close up). The ready path is out_ready_i ->
+rnd_bus.ready -> sh_bus.ready -> lz_bus.ready -> op_bus.ready -> the enables of rank 1 and
+the skid entry and the D input of the ``in_ready_o`` flop: five AND-OR levels and the
+enable fan-out. No path runs from an input port to an output port.
+
+The skid entry makes ``in_ready_o`` a flop without losing throughput:
+
+=================================== ============================================================
+state at the edge                   action
+=================================== ============================================================
+ready(1) and the skid entry full    rank 1 takes the skid entry; the skid empties
+ready(1) and the skid entry empty   rank 1 takes the input if transferred, else becomes empty
+not ready(1), input transferred     the skid entry takes the input
+every edge                          ``in_ready_o`` becomes "the skid entry will be empty"
+=================================== ============================================================
+
+ready(1) = not valid(1) or op_bus.ready. ``in_ready_o`` therefore falls only after an
+edge that took an operand into the skid entry while rank 1 was held, and rises at the
+edge at which rank 1 takes that operand from the skid entry. The block holds at most 6 operands (five ranks and the skid
+entry).
+
+* Full throughput: with ``out_ready_i`` high, ``in_ready_o`` stays high and one operand is
+  accepted and one result leaves every clock.
+* No bubble when ready returns: while the output is held, the pipeline fills; at the
+  first edge with ``out_ready_i`` high every full rank moves, rank 1 taking the skid
+  entry, so results leave on consecutive clocks from then on as long as operands keep
+  coming. The source sees ``in_ready_o`` one clock later, which the skid entry covers.
+
+::
+
+   clock             1    2    3    4    5    6    7    8    9    10
+   out_ready_i       1    1    0    0    0    1    1    1    1    1
+   out_valid_o       1    1    1    1    1    1    1    1    1    1
+   result taken      0    1    -    -    -    2    3    4    5    6
+   in_ready_o        1    1    1    0    0    0    1    1    1    1
+   operand taken     5    6    7    -    -    -    8    9    10   11
+   skid entry        -    -    -    7    7    7    -    -    -    -
+
+Signals are shown as they are during each clock; a transfer happens at the edge that
+ends the clock. The pipeline is full and the source always offers an operand. Operand 7
+arrives as the stall begins and waits in the skid entry; results 2 to 6 then leave on
+consecutive clocks.
+
+Reset
+-----
+
+``rst_i`` high at an edge empties the pipeline; whatever was in flight is dropped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - state
+     - after an edge with rst_i high
+   * - valid of ranks 1 to 5, skid entry
+     - 0
+   * - in_ready_o
+     - 0; it rises at the first edge with rst_i low, and the first operand can be
+       accepted at the edge after that
+   * - out_valid_o and every out_* field
+     - 0 (rank 5 is reset in full, so every output is known out of reset)
+   * - payload of ranks 1 to 4 and of the skid entry
+     - not reset; never used without its valid
+
+Nothing is presented as valid out of reset: ``out_valid_o`` first rises 4 clocks after
+the first accepted operand.
+
+Verification plan
+-----------------
+
+The reference model and the tests are written from this chapter by someone other than the
+designer; expected values come from the model and from vector files checked against
+Python's ``decimal`` as in the reference computation section. Figures (counts, seeds,
+run times) are filled in when the tests exist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - group
+     - what the tests must check
+   * - vectors
+     - files in ``tests/cases/`` generated and checked by one short Python script with
+       ``decimal``, at the defaults, at IN_DIGITS 32 / OUT_DIGITS 16, at IN_DIGITS 4 /
+       OUT_DIGITS 3 / EXP_W 6 and at IN_DIGITS 4 / OUT_DIGITS 16; every format, mode and
+       precision 0 .. 31, reserved format and mode codes, every output field and flag
+   * - worked examples
+     - every example row in this chapter, typed in from here, against the model and the
+       block
+   * - rounding
+     - ties (5 then zeros) against 5 then a non-zero digit at every distance, in the
+       window and beyond it (sticky); each mode with both signs; odd and even last
+       digits; FIX with no kept digit (k = 0 and k < 0)
+   * - carry
+     - a run of nines at every kept count, rounding up into renormalisation (P, X and K);
+       FIX carrying from k = OUT_DIGITS - 1 (fits) and from k = OUT_DIGITS (falls back)
+   * - formats
+     - ENG with e mod 3 = 0, 1, 2 for positive and negative e; FIX at k = -1, 0,
+       OUT_DIGITS and OUT_DIGITS + 1; fallback before and after rounding; precision
+       clamps
+   * - range
+     - e = EMAX and EMAX + 1, EMIN and EMIN - 1, each reached before and after rounding;
+       the extreme input exponents; overflow sign; the fallback flag with overflow
+   * - bad input
+     - a nibble of 10 .. 15 in each digit position, alone and with an otherwise zero
+       coefficient (invalid before zero); the operands before and after are unaffected
+   * - zero
+     - an all-zero coefficient with both signs and extreme exponents in every format
+   * - random
+     - named seeds, tens of thousands of operands per parameter set against the C++
+       model, every field compared, digit pools rich in 0, 5 and 9
+   * - handshake
+     - random valid and ready patterns with a scoreboard (no loss, duplicate or reorder,
+       tags unique); latency exactly 4 measured; one result per clock with out_ready_i
+       high; no bubble when out_ready_i returns; in_ready_o falls only after a skid
+       fill; capacity 6; output stable while held
+   * - reset
+     - reset in the middle of a stream: nothing valid after it until a new operand's
+       latency; in_ready_o low in reset and rising one edge after; random initial state
+   * - units
+     - pnorm_lzc and pnorm_shift at every amount, pnorm_incr exhaustive at three digits
+       over all skip masks, pnorm_round exhaustive over round digit, rest, odd, sign
+       and mode
+   * - checkers
+     - bound checker modules: out_* stable while out_valid_o and not out_ready_i;
+       out_valid_o low in reset; K is BCD; leading digit non-zero unless zero; zero
+       flag exactly when the result is the number zero; invalid alone; overflow implies
+       inexact; underflow implies zero and inexact; P in 1 .. 3 for ENG; X within
+       EMIN - 2 .. EMAX; the skid entry never full while in_ready_o is high
+   * - targets
+     - latency, throughput and capacity measured at the top level; lint and elab at the
+       parameter corners; layout at IN_DIGITS 32 and OUT_DIGITS 16 with no negative
+       slack at 400 MHz
