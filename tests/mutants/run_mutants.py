@@ -137,7 +137,9 @@ def read_table():
 def copy_tree(dest):
     if dest.exists():
         shutil.rmtree(dest)
-    shutil.copytree(REPO, dest, ignore=shutil.ignore_patterns(".git", "build"))
+    # Build folders (build/ and any build-*/, where the copy itself may live) stay out, or a
+    # copy made under one of them would hold itself.
+    shutil.copytree(REPO, dest, ignore=shutil.ignore_patterns(".git", "build", "build-*"))
     # The machine is shared: each copy's Verilator builds use two jobs, not four.
     makefile = dest / "Makefile"
     makefile.write_text(makefile.read_text().replace("--build -j 4", f"--build -j {VERILATOR_JOBS}"))
