@@ -2,7 +2,9 @@
 # vector files are checked against their generator.
 ALU_WIDTHS := 3 12 16
 ALU_RTL_FILES := $(filter rtl/pcalc_pkg.sv rtl/pcalc_alu%.sv,$(RTL_FILES))
-ALU_CHECKER_FILES := tests/checkers/pcalc_alu_checker.sv tests/checkers/pcalc_alu_bind.sv
+ALU_CHECKER_FILES := tests/checkers/pcalc_alu_checker.sv tests/checkers/pcalc_alu_bind.sv \
+  tests/checkers/pcalc_alu_ripple_ref.sv tests/checkers/pcalc_alu_ref_checker.sv \
+  tests/checkers/pcalc_alu_ref_bind.sv
 ALU_TB_FILES := tests/alu/tb_alu.cpp tests/model/alu_model.cpp
 ALU_BUILD := $(BUILD)/alu
 # Named run-time seed for Verilator's random initial state.

@@ -58,6 +58,10 @@ module pcalc_alu_checker
       else $error("result %h is not BCD for op %s, a %h, b %h", result_o, op_i.name(), a_i, b_i);
       assert final (x_o <= DIGIT_MAX)
       else $error("x_o %h is not BCD for op %s, a %h, b %h, x %h", x_o, op_i.name(), a_i, b_i, x_i);
+      // Z comes from the adder's digit signals, which mean nothing for a non-BCD operand;
+      // such an operand faults in D and its flags never commit.
+      assert final (zero_o == (result_o == '0))
+      else $error("zero %b disagrees with result %h", zero_o, result_o);
     end
     assert final (sign_legal)
     else $error("sign %b is not 0000, 0001 or 1110 for op %s", sign_o, op_i.name());
@@ -65,8 +69,6 @@ module pcalc_alu_checker
     else $error("carry and negative both set for op %s, a %h, b %h", op_i.name(), a_i, b_i);
     assert final (formatted_o == {sign_o, result_o})
     else $error("formatted %h is not {sign, result}", formatted_o);
-    assert final (zero_o == (result_o == '0))
-    else $error("zero %b disagrees with result %h", zero_o, result_o);
     assert final (a_bad_o == !a_is_bcd)
     else $error("a_bad %b disagrees with a %h", a_bad_o, a_i);
     assert final (b_bad_o == !b_is_bcd)
