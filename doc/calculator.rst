@@ -5,8 +5,9 @@ The calculator program is the micro-program that makes pundit_calc work as the
 calculator it replaces: it reads the keypad, does the arithmetic and drives the display,
 with no host action between keys. The host loads the program image into the program
 store once, writes its entry address and sets START; from then on the program runs until
-a divide by zero or a reset. Its source, its assembled image and the multiply and divide
-programs it calls are in ``ucode/`` (chapter :doc:`ucode`).
+a divide by zero or a reset. Its source ``ucode/calc.pcs`` and its image ``ucode/calc.hex``
+(entry address 0), with the multiply and divide subroutines it calls linked in, are
+described in chapter :doc:`ucode`.
 
 The calculator behaves the same at every DIGITS from 3 to 16: numbers are the documents'
 three-digit numbers, whatever the register width.
@@ -90,7 +91,9 @@ RESULT      equals was pressed; the display shows ACC; OP and B are kept so
 ERROR       a result did not fit; the display shows the error pattern
 =========== ==================================================================
 
-START and the clear key set ACC = 0, B = 0, OP = none, mode FIRST, and show ``0``.
+START and the clear key set ACC = 0, B = 0, OP = none, mode FIRST, and show ``0``. START
+also discards a key accepted while the program was not running (the key register's
+unread key), so keys pressed at a halted calculator do nothing.
 
 Key rules
 ---------
@@ -139,7 +142,8 @@ Arithmetic
 * Divide by zero (B = 0 when a divide is applied): the display shows the error pattern,
   and then the sequencer halts with the DIV_ZERO cause, so the host sees why it stopped
   (``irq_o`` when IRQ_EN is set). The error pattern stays on the display; the keypad is
-  not read until the host starts the program again (START clears the calculator).
+  not read until the host starts the program again (START clears the calculator and
+  discards a key pressed meanwhile).
 
 The multiply and divide are the shipped programs, called as subroutines (CALL and RET)
 on the magnitudes; the calculator program handles the signs, the range checks and the

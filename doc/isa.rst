@@ -306,33 +306,4 @@ repeat: it exits the loop when LC reaches 0, repeats the instruction while COND 
 otherwise goes to TARGET. The multiply's shift uses it to skip a zero multiplier digit
 without a cycle of its own; the divide's subtraction uses it to repeat itself.
 
-Multiply and divide
--------------------
-
-These programs show that the set meets the requirements' budgets (multiply at most
-10*DIGITS+8 cycles, divide at most 12*DIGITS+8). Registers: A multiplicand or divisor, Q
-multiplier/dividend in and low product/quotient out, P high product, R remainder.
-
-::
-
-   ; multiply: {P,Q} <- A * Q
-   mul:  CLR  P        ; CNT LCD_DCRS0 rs=Q  ; BR DCZ shift    LC=D, DC=first digit
-   add:  ADDX P, A     ; CNT DC_DEC          ; BR DCNZ add     add A digit-value times
-   shift:SRD  P, Q     ; CNT LCDEC_DCRS1 rs=Q; TW DCZ add      next digit into DC
-         NOP           ;                     ; HALT ALWAYS
-
-   ; divide: Q <- Q / A, R <- Q mod A
-   div:  TST  A        ;                     ;                 Z when A = 0
-         CLR  R        ; CNT DC_CLEAR        ; TRAP Z          DIV_ZERO before any write
-         SLD  R, Q     ; CNT LCD_DCCLR       ; BR ALWAYS sub   first digit, LC=D
-   shl:  SLD  R, Q     ; CNT LCDEC_DCCLR     ; BR LCZ fin      insert quotient digit
-   sub:  SUBX R, A     ; CNT DC_INC_NN       ; TW NN shl       restoring subtraction
-   fin:  SHRX R, R     ;                     ;                 undo the last shift of R
-         NOP           ;                     ; HALT ALWAYS
-
-Multiply: one instruction, then per multiplier digit d its d additions and one shift, then
-the HALT: at most 10*D + 2 cycles. Divide: three instructions, D + 1 shifts, per quotient
-digit q the q successful subtractions, the first negative one and the one after it (its
-branch sees the negative result one clock late, and it writes nothing), then two: at most
-12*D + 5 cycles. The extra shift of the last pass leaves {X,R} at ten times the remainder
-(the digit it brings in is the zero inserted first), which ``fin`` shifts back.
+The multiply and divide programs and their cycle counts are in *Shipped micro-programs*.

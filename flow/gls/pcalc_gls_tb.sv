@@ -26,8 +26,9 @@ module pcalc_gls_tb;
   localparam int REG_A = 0;
   localparam int REG_Q = 1;
   localparam int REG_P = 2;
+  // The standalone multiply image: main at 0 calls the subroutine, then halts at 1.
   localparam int MUL_ENTRY = 0;
-  localparam int MUL_HALT_NEXT_PC = 4;
+  localparam int MUL_HALT_NEXT_PC = 2;
 
   // Operands, sixteen BCD digits; at a smaller DIGITS only the low digits are used.
   localparam logic [63:0] NINES = 64'h9999_9999_9999_9999;
@@ -296,7 +297,8 @@ module pcalc_gls_tb;
   endtask
 
   // The CSR after a multiply, from the instruction set: HALT leaves PC after it and DONE
-  // alone; the last flag writer is the final SRD (C = 0, N = 0, Z of the high product).
+  // alone; the last flag writer is the final SRD (C = 0, N = 0, Z of the high product), as
+  // the RET and the HALT that follow it are NOPs.
   function automatic logic [31:0] csr_after_mul(input logic [63:0] high_product);
     logic [31:0] csr;
     csr = '0;

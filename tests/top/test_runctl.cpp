@@ -13,10 +13,11 @@ constexpr uint64_t RESET_OPERAND_SEED = RUNCTL_OPERAND_SEED ^ 0xD1;
 constexpr uint64_t INITIAL_STATE_OPERAND_SEED = RUNCTL_OPERAND_SEED ^ 0x3C;
 // Reset pulse lengths, in clocks, applied mid-program.
 constexpr int RESET_PULSES[] = {1, 5};
-// The loop words of each micro-program (ucode/*.pcs, doc/isa.rst): mul add..shift,
-// div shl..sub. PC read while running is one of them.
-constexpr unsigned MUL_LOOP_FIRST = 1, MUL_LOOP_LAST = 2;
-constexpr unsigned DIV_LOOP_FIRST = 3, DIV_LOOP_LAST = 4;
+// The loop words of each standalone image (ucode/*.pcs, doc/ucode.rst): mul_add..mul_shift
+// and div_shl..div_sub, after the two words of the calling main. PC read while running is
+// one of them.
+constexpr unsigned MUL_LOOP_FIRST = 3, MUL_LOOP_LAST = 4;
+constexpr unsigned DIV_LOOP_FIRST = 5, DIV_LOOP_LAST = 6;
 // Rerun operands and their typed-in results: 7 * 96 = 672, 96 / 7 = 13 remainder 5.
 constexpr uint64_t RERUN_A = 7, RERUN_Q = 96, RERUN_PRODUCT = 672, RERUN_QUOTIENT = 13,
                    RERUN_REMAINDER = 5;

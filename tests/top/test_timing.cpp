@@ -14,6 +14,10 @@ constexpr uint64_t UCODE_OPERAND_SEED = 0x0C0DE5EED;
 constexpr int UCODE_RANDOM_RUNS = 12;
 constexpr int LOOP_COUNT = 10;
 constexpr unsigned MUL_A = 0, MUL_Q = 1, MUL_P = 2, DIV_R = 3;
+// The standalone images (doc/ucode.rst) run from entry 0, where main calls the subroutine and
+// then halts; the divide's TRAP on a zero divisor is at this address of div.hex.
+constexpr unsigned UCODE_ENTRY = 0;
+constexpr unsigned DIV_TRAP_ADDRESS = 3;
 
 // Runs from entry with IRQ enabled and returns clocks from the START ACK to irq_o rising.
 uint64_t timed_run(Harness& h, unsigned entry) {
@@ -140,7 +144,7 @@ PCALC_TOP_TEST(multiply_divide_programs) {
     h.load_program(mul);
     h.write_reg(MUL_A, a);
     h.write_reg(MUL_Q, q);
-    uint64_t clocks = timed_run(h, 0);
+    uint64_t clocks = timed_run(h, UCODE_ENTRY);
     h.set_irq_en(false);
     mul_worst = std::max(mul_worst, clocks);
     if (clocks > mul_limit) h.fail("multiply" + tag + " took " + std::to_string(clocks) + " clocks, limit " + std::to_string(mul_limit));
@@ -153,10 +157,10 @@ PCALC_TOP_TEST(multiply_divide_programs) {
     h.write_reg(MUL_A, a);
     h.write_reg(MUL_Q, q);
     h.write_reg(DIV_R, nines);
-    clocks = timed_run(h, 0);
+    clocks = timed_run(h, UCODE_ENTRY);
     h.set_irq_en(false);
     if (a == 0) {
-      h.expect_eq("divide by zero" + tag + " CSR PC and causes", CSR_DIV_ZERO | 1, h.csr() & (CSR_CAUSES | CSR_RUNNING | CSR_PC_MASK));
+      h.expect_eq("divide by zero" + tag + " CSR PC and causes", CSR_DIV_ZERO | DIV_TRAP_ADDRESS, h.csr() & (CSR_CAUSES | CSR_RUNNING | CSR_PC_MASK));
       h.expect_eq("divide by zero: Q unchanged", q, h.read_reg(MUL_Q));
       h.expect_eq("divide by zero: R unchanged", nines, h.read_reg(DIV_R));
       continue;
