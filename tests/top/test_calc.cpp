@@ -1,0 +1,779 @@
+// Top-level calculator tests: ucode/calc.hex loaded and started over Wishbone, then keys pressed
+// with bounce on the keypad ports and every display read back from the display ports, each
+// compared with the calculator model; the CSR only to see the DIV_ZERO halt and key overruns.
+#include <algorithm>
+#include <cstdio>
+#include <fstream>
+#include <random>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "Vpundit_calc.h"
+#include "calc_model.h"
+#include "display_capture.h"
+#include "harness.h"
+#include "keypad_plant.h"
+#include "scan_model.h"
+
+namespace pcalc_tb {
+namespace {
+
+using pcalc_model::CalcDisplay;
+using pcalc_model::CalcMode;
+using pcalc_model::CalcModel;
+using pcalc_model::CalcOutcome;
+using pcalc_model::DisplayCapture;
+using pcalc_model::KeypadModel;
+using pcalc_model::KeypadPlant;
+
+// The top-level test build's SCAN_DIV (tests/top/test.mk).
+constexpr unsigned TOP_SCAN_DIV = 40;
+constexpr int RESET_CLOCKS = 5;
+constexpr unsigned CALC_ENTRY = 0;
+constexpr unsigned PSTORE_WORDS = 256;
+constexpr char CALC_IMAGE[] = "ucode/calc.hex";
+constexpr char SPEC_FIGURES[] = "tests/cases/calc_spec_figures.txt";
+constexpr char DIRECTED_SEQUENCES[] = "tests/cases/calc_directed.txt";
+// Contacts change only in the middle of a tick period, so the synchronizer's latency
+// cannot move a read (as in the scan tests).
+constexpr unsigned QUIET_FIRST = 4;
+constexpr unsigned QUIET_LAST = TOP_SCAN_DIV - 8;
+// A key strobe may trail the keypad model's acceptance edge by this many clocks here.
+constexpr uint64_t KEY_SLACK = 3;
+// Bounce, hold and gap ranges of a key, in scan ticks.
+constexpr unsigned BOUNCE_IN_TICKS_MAX = 6;
+constexpr unsigned BOUNCE_OUT_TICKS_MAX = 4;
+constexpr unsigned HOLD_TICKS_MAX = 8;
+constexpr unsigned GAP_TICKS_MAX = 3;
+constexpr unsigned BOUNCE_MAX_GAP = 12;
+// A key pressed at the strobe of the key before chatters this long, over that key's work.
+constexpr unsigned OVERLAP_BOUNCE_TICKS = 8;
+constexpr unsigned KNOCK_TICKS_MAX = 20;
+// Longest wait for a strobe: a scan round to reach the key, its bounce, 61 reads.
+// A bounce may let the scan pass the key once more, hence two rounds.
+constexpr uint64_t KEY_TIMEOUT_TICKS = 2 * pcalc_model::KEY_POSITIONS + OVERLAP_BOUNCE_TICKS +
+                                       pcalc_model::PRESSED_TICKS_TO_ACCEPT + 8;
+// Generous bound from a strobe to the boundary from which the new display shows.
+constexpr uint64_t DISPLAY_BOUND_TICKS = 8;
+constexpr uint64_t DISPLAY_BOUND = DISPLAY_BOUND_TICKS * TOP_SCAN_DIV;
+// Long enough for a display to appear within the bound and then show one whole frame.
+constexpr uint64_t SETTLE_TICKS = DISPLAY_BOUND_TICKS + pcalc_model::DISPLAY_DIGITS + 1;
+constexpr uint64_t HALT_TIMEOUT = DISPLAY_BOUND;
+// The requirement's divide limit, 12 * DIGITS + 8 cycles.
+constexpr uint64_t DIVIDE_CYCLES_PER_DIGIT = 12;
+constexpr uint64_t DIVIDE_CYCLES_FIXED = 8;
+constexpr size_t HISTORY_KEYS = 16;
+
+// Named seeds: keypad plant bounce and key timing of each test, random key streams.
+constexpr uint64_t SEED_PLANT_DIRECTED = 0x7E1EC0DE;
+constexpr uint64_t SEED_RANDOM_GARNET = 0x6A44E701;
+constexpr uint64_t SEED_RANDOM_HEMATITE = 0x4E3A7172;
+constexpr uint64_t SEED_RANDOM_IOLITE = 0x101173E3;
+// Random keys per seed and width: the three seeds and the directed test stay under a minute.
+constexpr int RANDOM_KEYS = 1000;
+// At most this many intended divides by zero per random run (each halts and restarts).
+constexpr int RANDOM_DIV_ZERO_MAX = 3;
+
+struct KeyStrobe {
+  uint64_t cycle;
+  unsigned code;
+};
+
+// What the display must show from a key strobe (or a START) on.
+struct Expectation {
+  uint64_t from;
+  CalcDisplay display;
+  std::string what;
+  bool timed;        // a key: counts toward the worst key-to-display time
+  bool interrupted;  // a reset came before the key's work was done: nothing to check
+};
+
+// How one key is pressed, in clocks.
+struct KeyTiming {
+  uint64_t bounce_in;
+  uint64_t hold;
+  uint64_t bounce_out;
+  uint64_t gap;
+};
+
+const char* mode_name(CalcMode mode) {
+  switch (mode) {
+    case CalcMode::FIRST:
+      return "FIRST";
+    case CalcMode::OP:
+      return "OP";
+    case CalcMode::SECOND:
+      return "SECOND";
+    case CalcMode::RESULT:
+      return "RESULT";
+    default:
+      return "ERROR";
+  }
+}
+constexpr int MODE_COUNT = 5;
+
+// The plant, the keypad model and the display capture follow the top through a cycle hook;
+// the calculator model follows every accepted key.
+class CalcRig {
+ public:
+  CalcRig(Harness& harness, uint64_t plant_seed)
+      : harness_(harness), plant_(plant_seed), timing_random_(plant_seed) {
+    plant_.set_quiet([this](uint64_t clock) { return quiet(clock); });
+    harness_.add_cycle_hook([this](Harness& h) { sample(h); });
+    harness_.reset(RESET_CLOCKS);
+    reset_edge_ = harness_.cycles();
+    keypad_model_.reset();
+    capture_.begin(reset_edge_, true);
+    Vpundit_calc& top = harness_.dut();
+    capture_.sample(reset_edge_, top.disp_com_o, top.disp_seg_o);
+    armed_ = true;
+  }
+
+  // Loads the calculator program and starts it; a missing image fails the test.
+  bool boot() {
+    std::vector<uint32_t> image;
+    try {
+      image = load_hex(CALC_IMAGE);
+    } catch (const std::exception&) {
+      harness_.fail(std::string(CALC_IMAGE) + " has a line that is not a hexadecimal word");
+      return false;
+    }
+    if (image.empty()) {
+      harness_.fail(std::string(CALC_IMAGE) + " is missing or empty: no calculator program to run");
+      return false;
+    }
+    if (image.size() > PSTORE_WORDS) {
+      harness_.fail(std::string(CALC_IMAGE) + " holds " + std::to_string(image.size()) +
+                    " words, more than the program store");
+      return false;
+    }
+    harness_.load_program(image, 0);
+    start_program("START");
+    return !harness_.failed();
+  }
+
+  // Host START: the calculator cleared, the display shows 0.
+  void start_program(const std::string& what) {
+    harness_.start(CALC_ENTRY, true);
+    model_.start();
+    program_running_ = true;
+    history_.clear();
+    push_expectation(harness_.last_response_cycle(), model_.display(), what, false);
+    if (!harness_.wait_until([](Harness& h) { return h.dut().irq_o == 0; }, HALT_TIMEOUT))
+      harness_.fail(what + ": irq_o still high after START");
+  }
+
+  KeyTiming random_timing() {
+    std::uniform_int_distribution<uint64_t> bounce_in(0, BOUNCE_IN_TICKS_MAX * TOP_SCAN_DIV);
+    std::uniform_int_distribution<uint64_t> hold(0, HOLD_TICKS_MAX * TOP_SCAN_DIV);
+    std::uniform_int_distribution<uint64_t> bounce_out(0, BOUNCE_OUT_TICKS_MAX * TOP_SCAN_DIV);
+    std::uniform_int_distribution<uint64_t> gap(TOP_SCAN_DIV, GAP_TICKS_MAX * TOP_SCAN_DIV);
+    return {bounce_in(timing_random_), hold(timing_random_), bounce_out(timing_random_),
+            gap(timing_random_)};
+  }
+
+  // Presses a key and waits for its strobe. overlap_code >= 0: at the strobe this key is
+  // released and that key pressed at once, with bounce over the work this key started; the
+  // next type() of that key then only waits for its strobe. False when no key came or the
+  // sequencer halted (a START is needed before the next key).
+  bool type(unsigned code, const std::string& context, int overlap_code = -1,
+            bool reset_during_work = false) {
+    if (!program_running_) return type_while_halted(code, context);
+    const int position = pcalc_model::position_of_key_code(code);
+    const KeyTiming timing = random_timing();
+    if (pending_position_ != position) {
+      if (pending_position_ >= 0) plant_.release(pending_position_, next_quiet());
+      plant_.press(position, next_quiet(), timing.bounce_in, BOUNCE_MAX_GAP);
+    }
+    pending_position_ = -1;
+    history_.push_back(pcalc_model::key_legend(code));
+    if (history_.size() > HISTORY_KEYS) history_.erase(history_.begin());
+    const std::string what = context + " keys '" + keys_text() + "'";
+    const size_t before = dut_keys_.size();
+    if (!harness_.wait_until([&](Harness&) { return dut_keys_.size() > before; },
+                             KEY_TIMEOUT_TICKS * TOP_SCAN_DIV)) {
+      harness_.fail(what + ": no key_valid_o for key " + pcalc_model::key_legend(code));
+      plant_.release(position, next_quiet());
+      harness_.clock(static_cast<int>(TOP_SCAN_DIV * 2));
+      return false;
+    }
+    const KeyStrobe strobe = dut_keys_[before];
+    if (strobe.code != code)
+      harness_.fail(what + ": key_code_o " + std::to_string(strobe.code) + " for key " +
+                    pcalc_model::key_legend(code));
+    ++keys_typed_;
+    ++keys_by_mode_[static_cast<int>(model_.mode())];
+    if (code == pcalc_model::CALC_KEY_CLEAR) clear_modes_ |= 1u << static_cast<int>(model_.mode());
+    const CalcOutcome outcome = model_.key(code);
+    push_expectation(strobe.cycle, outcome.display, what, true);
+    if (reset_during_work) {
+      reset_in_operation(position, strobe.cycle);
+      return false;
+    }
+    if (overlap_code >= 0) {
+      plant_.release(position, next_quiet(), timing.bounce_out, BOUNCE_MAX_GAP);
+      pending_position_ = pcalc_model::position_of_key_code(static_cast<unsigned>(overlap_code));
+      plant_.press(pending_position_, next_quiet(), OVERLAP_BOUNCE_TICKS * TOP_SCAN_DIV,
+                   BOUNCE_MAX_GAP);
+      ++overlapped_;
+    }
+    bool running = true;
+    if (outcome.div_zero_halt) {
+      running = false;
+      program_running_ = false;
+      expect_div_zero_halt(what);
+    }
+    if (overlap_code < 0) {
+      harness_.clock(static_cast<int>(timing.hold));
+      plant_.release(position, next_quiet(), timing.bounce_out, BOUNCE_MAX_GAP);
+      // The scanner must read the key released before the same key can come again.
+      const uint64_t released = plant_.last_change(position) + timing.gap;
+      if (harness_.cycles() < released)
+        harness_.clock(static_cast<int>(released - harness_.cycles()));
+    }
+    if (running && harness_.dut().irq_o) {
+      // An unexpected halt: reported, then both restarted so the run goes on.
+      const uint32_t csr = harness_.csr();
+      harness_.fail(what + ": sequencer halted, CSR " + hex64(csr) + ", model mode " +
+                    mode_name(model_.mode()));
+      settle();
+      start_program(context + " START after an unexpected halt");
+      return false;
+    }
+    if (!running) settle();
+    return running;
+  }
+
+  // A key at a halted calculator: the keypad still accepts it, the program does not run to
+  // take it, and the next START discards it (the calculator chapter, State), so the model
+  // never sees it and the display stays as it was. Always false: the sequencer is halted.
+  bool type_while_halted(unsigned code, const std::string& context) {
+    const int position = pcalc_model::position_of_key_code(code);
+    const KeyTiming timing = random_timing();
+    if (pending_position_ >= 0) plant_.release(pending_position_, next_quiet());
+    pending_position_ = -1;
+    plant_.press(position, next_quiet(), timing.bounce_in, BOUNCE_MAX_GAP);
+    history_.push_back(pcalc_model::key_legend(code) + "(halted)");
+    if (history_.size() > HISTORY_KEYS) history_.erase(history_.begin());
+    const std::string what = context + " keys '" + keys_text() + "'";
+    const size_t before = dut_keys_.size();
+    if (!harness_.wait_until([&](Harness&) { return dut_keys_.size() > before; },
+                             KEY_TIMEOUT_TICKS * TOP_SCAN_DIV)) {
+      harness_.fail(what + ": no key_valid_o for key " + pcalc_model::key_legend(code));
+    } else {
+      ++keys_typed_;
+      if (dut_keys_[before].code != code)
+        harness_.fail(what + ": key_code_o " + std::to_string(dut_keys_[before].code) +
+                      " for key " + pcalc_model::key_legend(code));
+    }
+    harness_.clock(static_cast<int>(timing.hold));
+    plant_.release(position, next_quiet(), timing.bounce_out, BOUNCE_MAX_GAP);
+    const uint64_t released = plant_.last_change(position) + timing.gap;
+    if (harness_.cycles() < released)
+      harness_.clock(static_cast<int>(released - harness_.cycles()));
+    return false;
+  }
+
+  // Chatter on a key, shorter than the debounce window: no key, the display unchanged.
+  void knock(unsigned code) {
+    const int position = pcalc_model::position_of_key_code(code);
+    std::uniform_int_distribution<uint64_t> length(TOP_SCAN_DIV, KNOCK_TICKS_MAX * TOP_SCAN_DIV);
+    const size_t before = dut_keys_.size();
+    plant_.chatter(position, next_quiet(), length(timing_random_), BOUNCE_MAX_GAP);
+    const uint64_t quiet_again = plant_.last_change(position) + 2 * TOP_SCAN_DIV;
+    if (harness_.cycles() < quiet_again)
+      harness_.clock(static_cast<int>(quiet_again - harness_.cycles()));
+    if (dut_keys_.size() != before)
+      harness_.fail("knock on key " + pcalc_model::key_legend(code) + " gave a key after '" +
+                    keys_text() + "'");
+    ++knocks_;
+  }
+
+  void run_ticks(uint64_t ticks) { harness_.clock(static_cast<int>(ticks * TOP_SCAN_DIV)); }
+  void settle() { run_ticks(SETTLE_TICKS); }
+  const CalcModel& model() const { return model_; }
+  bool pending_press() const { return pending_position_ >= 0; }
+
+  // After the last key: every display against the model, the key strobes against the
+  // keypad model, no overrun, still running, and the display timing.
+  void finish() {
+    if (pending_position_ >= 0) {
+      plant_.release(pending_position_, next_quiet());
+      pending_position_ = -1;
+    }
+    settle();
+    check_displays();
+    check_keys();
+    const uint32_t csr = harness_.csr();
+    if (!(csr & CSR_RUNNING))
+      harness_.fail("calculator program not running at the end: CSR " + hex64(csr));
+    if (csr & CSR_KEY_OVERRUN)
+      harness_.fail("KEY_OVERRUN set: a key was accepted before the last was taken");
+    if (csr & CSR_CAUSES) harness_.fail("halt cause set at the end: CSR " + hex64(csr));
+    for (const auto& glitch : capture_.glitches()) harness_.fail("display glitch: " + glitch);
+    if (capture_.gaps() != 0)
+      harness_.fail(std::to_string(capture_.gaps()) + " dark gaps on disp_com_o");
+    if (capture_.lit_min() != TOP_SCAN_DIV || capture_.lit_max() != TOP_SCAN_DIV)
+      harness_.fail("lit period " + std::to_string(capture_.lit_min()) + ".." +
+                    std::to_string(capture_.lit_max()) + ", target " +
+                    std::to_string(TOP_SCAN_DIV));
+    harness_.note("worst_key_to_display=" + std::to_string(worst_) + " clocks (bound " +
+                  std::to_string(DISPLAY_BOUND) + ", over " + std::to_string(timed_changes_) +
+                  " keys that changed the display)");
+    harness_.note(
+        "keys=" + std::to_string(keys_typed_) + " overlapped=" + std::to_string(overlapped_) +
+        " knocks=" + std::to_string(knocks_) + " div_zero_halts=" + std::to_string(halts_) +
+        " resets=" + std::to_string(resets_));
+    std::string modes;
+    for (int mode = 0; mode < MODE_COUNT; ++mode)
+      modes += std::string(mode ? "," : "") + mode_name(static_cast<CalcMode>(mode)) + ":" +
+               std::to_string(keys_by_mode_[mode]);
+    harness_.note("keys_by_mode=" + modes);
+  }
+
+  unsigned clear_modes() const { return clear_modes_; }
+  std::string keys_text() const {
+    std::string text;
+    for (const auto& key : history_) text += (text.empty() ? "" : " ") + key;
+    return text;
+  }
+  void forget_history() { history_.clear(); }
+
+ private:
+  bool quiet(uint64_t clock) const {
+    const uint64_t phase = (clock - reset_edge_) % TOP_SCAN_DIV;
+    return phase >= QUIET_FIRST && phase <= QUIET_LAST;
+  }
+  uint64_t next_quiet() const {
+    uint64_t clock = harness_.cycles() + 1;
+    while (!quiet(clock)) ++clock;
+    return clock;
+  }
+  bool tick_at(uint64_t clock) const {
+    return pcalc_model::tick_at_edge(clock - reset_edge_, TOP_SCAN_DIV);
+  }
+
+  void sample(Harness& harness) {
+    if (!armed_) return;
+    Vpundit_calc& top = harness.dut();
+    const uint64_t now = harness.cycles();
+    if (now > reset_edge_) {
+      keypad_model_.edge(
+          tick_at(now), [&](int position) { return plant_.closed(position, now); }, false, false);
+      if (keypad_model_.key_valid()) model_keys_.push_back({now, keypad_model_.key_code_out()});
+      if (top.key_valid_o) dut_keys_.push_back({now, top.key_code_o});
+      capture_.sample(now, top.disp_com_o, top.disp_seg_o);
+    }
+    top.kp_col_i = plant_.columns(top.kp_row_o, now + 1);
+  }
+
+  void push_expectation(uint64_t from, const CalcDisplay& display, const std::string& what,
+                        bool timed) {
+    expectations_.push_back({from, display, what, timed, false});
+  }
+
+  // Reset while the program works on the key just accepted (half the divide's cycle limit
+  // after its strobe): the sequencer halts with no cause, the display blanks, the program
+  // store keeps the program for the START that must follow.
+  void reset_in_operation(int position, uint64_t strobe) {
+    plant_.release(position, next_quiet());
+    const uint64_t reset_at =
+        strobe + (DIVIDE_CYCLES_PER_DIGIT * harness_.digits() + DIVIDE_CYCLES_FIXED) / 2;
+    if (harness_.cycles() < reset_at)
+      harness_.clock(static_cast<int>(reset_at - harness_.cycles()));
+    expectations_.back().interrupted = true;
+    armed_ = false;
+    harness_.reset(RESET_CLOCKS);
+    reset_edge_ = harness_.cycles();
+    keypad_model_.reset();
+    capture_.begin(reset_edge_, true, true);
+    Vpundit_calc& top = harness_.dut();
+    capture_.sample(reset_edge_, top.disp_com_o, top.disp_seg_o);
+    armed_ = true;
+    program_running_ = false;
+    push_expectation(reset_edge_, pcalc_model::blank_display(),
+                     "reset during the work of key '" + keys_text() + "'", false);
+    ++resets_;
+    settle();
+    const uint32_t csr = harness_.csr();
+    if ((csr & CSR_RUNNING) || (csr & CSR_CAUSES))
+      harness_.fail("after a reset in operation CSR " + hex64(csr) +
+                    ", expected halted with no cause");
+  }
+
+  void expect_div_zero_halt(const std::string& what) {
+    if (!harness_.wait_until([](Harness& h) { return h.dut().irq_o != 0; }, HALT_TIMEOUT)) {
+      harness_.fail(what + ": no halt (irq_o) after a divide by zero");
+      return;
+    }
+    const uint32_t csr = harness_.csr();
+    if ((csr & CSR_RUNNING) || !(csr & CSR_DIV_ZERO) || (csr & (CSR_CAUSES & ~CSR_DIV_ZERO)))
+      harness_.fail(what + ": after a divide by zero CSR " + hex64(csr) +
+                    ", expected halted with DIV_ZERO only");
+    ++halts_;
+  }
+
+  // For each expectation, the digit periods that start after its strobe and no later than
+  // the next one's: from some boundary on they all show the expected codes, that boundary is
+  // within the bound, and every period before it still shows the previous display.
+  void check_displays() {
+    const auto& periods = capture_.periods();
+    size_t first = 0;
+    CalcDisplay previous = pcalc_model::blank_display();
+    for (size_t i = 0; i < expectations_.size(); ++i) {
+      const Expectation& expected = expectations_[i];
+      const std::string label =
+          expected.what + " (strobe at clock " + std::to_string(expected.from) + ")";
+      const uint64_t end =
+          i + 1 < expectations_.size() ? expectations_[i + 1].from : harness_.cycles();
+      while (first < periods.size() && periods[first].start <= expected.from) ++first;
+      size_t last = first;
+      while (last < periods.size() && periods[last].start <= end) ++last;
+      if (expected.interrupted) {
+        first = last;
+        previous = expected.display;
+        continue;
+      }
+      size_t shown_from = last;
+      while (shown_from > first &&
+             periods[shown_from - 1].code ==
+                 static_cast<int>(expected.display.codes[periods[shown_from - 1].digit]))
+        --shown_from;
+      if (last - shown_from < static_cast<size_t>(pcalc_model::DISPLAY_DIGITS)) {
+        harness_.fail(label + ": expected '" + pcalc_model::display_text(expected.display) +
+                      "', seen '" + seen_text(first, last) + "'");
+      } else {
+        const uint64_t latency = periods[shown_from].start - expected.from;
+        if (latency > DISPLAY_BOUND)
+          harness_.fail(label + ": display after " + std::to_string(latency) + " clocks, bound " +
+                        std::to_string(DISPLAY_BOUND));
+        for (size_t k = first; k < shown_from; ++k)
+          if (periods[k].code != static_cast<int>(previous.codes[periods[k].digit])) {
+            harness_.fail(label + ": digit " + std::to_string(periods[k].digit) + " showed code " +
+                          std::to_string(periods[k].code) + " between '" +
+                          pcalc_model::display_text(previous) + "' and '" +
+                          pcalc_model::display_text(expected.display) + "'");
+            break;
+          }
+        if (expected.timed && expected.display != previous) {
+          worst_ = std::max(worst_, latency);
+          ++timed_changes_;
+        }
+      }
+      previous = expected.display;
+      first = last;
+    }
+  }
+
+  // The display the last period of each digit in [first, last) showed.
+  std::string seen_text(size_t first, size_t last) const {
+    const auto& periods = capture_.periods();
+    CalcDisplay seen = pcalc_model::blank_display();
+    bool lit[pcalc_model::DISPLAY_DIGITS] = {};
+    for (size_t k = first; k < last; ++k) {
+      seen.codes[periods[k].digit] =
+          periods[k].code < 0 ? 0xA : static_cast<unsigned>(periods[k].code);
+      lit[periods[k].digit] = true;
+    }
+    std::string text = pcalc_model::display_text(seen);
+    for (int digit = 0; digit < pcalc_model::DISPLAY_DIGITS; ++digit)
+      if (!lit[digit]) return text + " (not every digit lit before the next key)";
+    return text;
+  }
+
+  void check_keys() {
+    if (dut_keys_.size() != model_keys_.size() || dut_keys_.size() != keys_typed_)
+      harness_.fail(std::to_string(dut_keys_.size()) + " key strobes, keypad model " +
+                    std::to_string(model_keys_.size()) + ", keys typed " +
+                    std::to_string(keys_typed_));
+    for (size_t i = 0; i < dut_keys_.size() && i < model_keys_.size(); ++i)
+      if (dut_keys_[i].code != model_keys_[i].code || dut_keys_[i].cycle < model_keys_[i].cycle ||
+          dut_keys_[i].cycle > model_keys_[i].cycle + KEY_SLACK) {
+        harness_.fail(
+            "key strobe " + std::to_string(i) + " code " + std::to_string(dut_keys_[i].code) +
+            " at " + std::to_string(dut_keys_[i].cycle) + ", keypad model code " +
+            std::to_string(model_keys_[i].code) + " at " + std::to_string(model_keys_[i].cycle));
+        break;
+      }
+  }
+
+  Harness& harness_;
+  KeypadPlant plant_;
+  std::mt19937_64 timing_random_;
+  KeypadModel keypad_model_;
+  DisplayCapture capture_;
+  CalcModel model_;
+  bool armed_ = false;
+  bool program_running_ = false;
+  uint64_t reset_edge_ = 0;
+  int pending_position_ = -1;
+  std::vector<KeyStrobe> dut_keys_, model_keys_;
+  std::vector<Expectation> expectations_;
+  std::vector<std::string> history_;
+  size_t keys_typed_ = 0;
+  unsigned keys_by_mode_[MODE_COUNT] = {};
+  unsigned clear_modes_ = 0;
+  unsigned overlapped_ = 0;
+  unsigned knocks_ = 0;
+  unsigned halts_ = 0;
+  unsigned resets_ = 0;
+  uint64_t worst_ = 0;
+  unsigned timed_changes_ = 0;
+};
+
+// One token of a case file: a key, a knock, the host START.
+struct Token {
+  enum class Kind { KEY, OVERLAPPED_KEY, KNOCK, START, RESET } kind;
+  unsigned code;
+};
+
+std::string trim(const std::string& text) {
+  const size_t first = text.find_first_not_of(" \t\r");
+  if (first == std::string::npos) return "";
+  const size_t last = text.find_last_not_of(" \t\r");
+  return text.substr(first, last - first + 1);
+}
+
+// Splits "12 + ^3 ~C START" into tokens; false with a message on anything else.
+bool parse_keys(const std::string& text, std::vector<Token>& tokens, std::string& error) {
+  std::istringstream words(text);
+  std::string word;
+  while (words >> word) {
+    if (word == "START") {
+      tokens.push_back({Token::Kind::START, 0});
+      continue;
+    }
+    if (word == "RESET") {
+      if (tokens.empty() || tokens.back().kind != Token::Kind::KEY) {
+        error = "RESET must follow a key";
+        return false;
+      }
+      tokens.push_back({Token::Kind::RESET, 0});
+      continue;
+    }
+    Token::Kind kind = Token::Kind::KEY;
+    if (word[0] == '^' || word[0] == '~') {
+      kind = word[0] == '^' ? Token::Kind::OVERLAPPED_KEY : Token::Kind::KNOCK;
+      word = word.substr(1);
+    }
+    const bool all_digits = !word.empty() && std::all_of(word.begin(), word.end(), [](char c) {
+      return c >= '0' && c <= '9';
+    });
+    if (all_digits && word.size() > 1 && kind == Token::Kind::KEY) {
+      for (char digit : word) tokens.push_back({kind, static_cast<unsigned>(digit - '0')});
+      continue;
+    }
+    const int code = pcalc_model::key_of_legend(word);
+    if (code < 0) {
+      error = "unknown key '" + word + "'";
+      return false;
+    }
+    if (kind == Token::Kind::OVERLAPPED_KEY &&
+        (tokens.empty() || tokens.back().kind == Token::Kind::START ||
+         tokens.back().kind == Token::Kind::KNOCK ||
+         tokens.back().code == static_cast<unsigned>(code))) {
+      error = "^" + word + " must follow a different key";
+      return false;
+    }
+    tokens.push_back({kind, static_cast<unsigned>(code)});
+  }
+  return true;
+}
+
+// Lines of a case file without comments and blank lines; false when it cannot be read.
+bool read_case_lines(const char* path, std::vector<std::string>& lines) {
+  std::ifstream file(path);
+  if (!file) return false;
+  std::string line;
+  while (std::getline(file, line)) {
+    line = trim(line);
+    if (line.empty() || line[0] == '#') continue;
+    lines.push_back(line);
+  }
+  return true;
+}
+
+// Types a parsed sequence; tokens[i + 1] overlapped with tokens[i] is pressed at i's strobe.
+void type_tokens(CalcRig& rig, const std::vector<Token>& tokens, const std::string& context) {
+  for (size_t i = 0; i < tokens.size(); ++i) {
+    const Token& token = tokens[i];
+    if (token.kind == Token::Kind::START) {
+      rig.start_program(context + " START");
+      continue;
+    }
+    if (token.kind == Token::Kind::KNOCK) {
+      rig.knock(token.code);
+      continue;
+    }
+    if (token.kind == Token::Kind::RESET) continue;
+    const bool overlap_next =
+        i + 1 < tokens.size() && tokens[i + 1].kind == Token::Kind::OVERLAPPED_KEY;
+    const bool reset_next = i + 1 < tokens.size() && tokens[i + 1].kind == Token::Kind::RESET;
+    rig.type(token.code, context, overlap_next ? static_cast<int>(tokens[i + 1].code) : -1,
+             reset_next);
+  }
+}
+
+}  // namespace
+
+// The calculator model against the figures the calculator chapter states (no DUT).
+PCALC_TOP_TEST(calc_model_spec_figures) {
+  std::vector<std::string> lines;
+  if (!read_case_lines(SPEC_FIGURES, lines)) {
+    failures.push_back(std::string(SPEC_FIGURES) + " cannot be read");
+    return;
+  }
+  unsigned checked = 0;
+  for (const auto& line : lines) {
+    const size_t arrow = line.find("=>");
+    std::vector<Token> tokens;
+    std::string error;
+    std::istringstream expected_words(arrow == std::string::npos ? "" : line.substr(arrow + 2));
+    std::vector<std::string> expected;
+    std::string word;
+    while (expected_words >> word) expected.push_back(word);
+    const bool want_halt = expected.size() == 5 && expected[4] == "halt";
+    if (arrow == std::string::npos || !(expected.size() == 4 || want_halt) ||
+        !parse_keys(line.substr(0, arrow), tokens, error)) {
+      failures.push_back(std::string(SPEC_FIGURES) + ": bad line '" + line + "' " + error);
+      continue;
+    }
+    CalcModel model;
+    bool halted = false;
+    CalcDisplay shown = model.display();
+    for (const auto& token : tokens) {
+      const CalcOutcome outcome = model.key(token.code);
+      shown = outcome.display;
+      halted = outcome.div_zero_halt;
+    }
+    std::string text;
+    for (size_t k = 0; k < 4; ++k) text += (k ? " " : "") + expected[k];
+    if (pcalc_model::display_text(shown) != text || halted != want_halt)
+      failures.push_back("model after '" + trim(line.substr(0, arrow)) + "': '" +
+                         pcalc_model::display_text(shown) + (halted ? "' halt" : "'") +
+                         ", the specification '" + text + (want_halt ? "' halt" : "'"));
+    ++checked;
+  }
+  if (checked == 0) failures.push_back(std::string(SPEC_FIGURES) + " holds no figure");
+  notes.push_back("figures=" + std::to_string(checked) + " digits=" + std::to_string(digits) +
+                  " (model is width-independent)");
+}
+
+// Every directed sequence of tests/cases/calc_directed.txt through the ports, each display
+// after each key against the model; clear is checked in every mode.
+PCALC_TOP_TEST(calc_directed) {
+  Harness harness(digits, SEED_EMBER, "calc_directed");
+  CalcRig rig(harness, SEED_PLANT_DIRECTED ^ static_cast<uint64_t>(digits));
+  std::vector<std::string> lines;
+  if (!read_case_lines(DIRECTED_SEQUENCES, lines))
+    harness.fail(std::string(DIRECTED_SEQUENCES) + " cannot be read");
+  if (rig.boot()) {
+    unsigned sequences = 0;
+    for (const auto& line : lines) {
+      const size_t colon = line.find(':');
+      std::vector<Token> tokens;
+      std::string error;
+      if (colon == std::string::npos || !parse_keys(line.substr(colon + 1), tokens, error)) {
+        harness.fail(std::string(DIRECTED_SEQUENCES) + ": bad line '" + line + "' " + error);
+        continue;
+      }
+      const std::string name = trim(line.substr(0, colon));
+      rig.forget_history();
+      rig.type(pcalc_model::CALC_KEY_CLEAR, name);
+      type_tokens(rig, tokens, name);
+      ++sequences;
+    }
+    rig.finish();
+    for (int mode = 0; mode < MODE_COUNT; ++mode)
+      if (!(rig.clear_modes() & (1u << mode)))
+        harness.fail(std::string("clear never pressed in mode ") +
+                     mode_name(static_cast<CalcMode>(mode)));
+    harness.note("sequences=" + std::to_string(sequences));
+  }
+  harness.report(failures, notes);
+}
+
+namespace {
+// Random keys weighted to be interesting: digits rich in 9 and 0, operations, equals and
+// repeated equals, an occasional clear, knocks and keys pressed during the work of the key
+// before; a divide by zero only now and then, on purpose, followed by START.
+void random_keys(int digits, uint64_t seed, const char* seed_name, const char* name,
+                 std::vector<std::string>& failures, std::vector<std::string>& notes) {
+  Harness harness(digits, SEED_FJORD ^ seed, name);
+  CalcRig rig(harness, seed ^ static_cast<uint64_t>(digits));
+  std::mt19937_64 random(seed + static_cast<uint64_t>(digits));
+  std::uniform_int_distribution<int> percent(0, 99);
+  std::uniform_int_distribution<unsigned> middle_digit(1, 8);
+  std::uniform_int_distribution<unsigned> any_key(0, pcalc_model::CALC_KEY_CLEAR);
+  if (rig.boot()) {
+    int div_zero = 0;
+    // Mode-aware: in ERROR mostly clear, and subtract weighted for negative results.
+    auto pick = [&](const CalcModel& state) -> unsigned {
+      if (state.mode() == CalcMode::ERROR && percent(random) < 50)
+        return pcalc_model::CALC_KEY_CLEAR;
+      const int roll = percent(random);
+      if (roll < 12) return 9;
+      if (roll < 22) return 0;
+      if (roll < 45) return middle_digit(random);
+      if (roll < 68) {
+        const int which = percent(random);
+        if (which < 35) return pcalc_model::CALC_KEY_SUB;
+        if (which < 60) return pcalc_model::CALC_KEY_ADD;
+        if (which < 85) return pcalc_model::CALC_KEY_MUL;
+        return pcalc_model::CALC_KEY_DIV;
+      }
+      if (roll < 92) return pcalc_model::CALC_KEY_EQUALS;
+      if (roll < 95) return pcalc_model::CALC_KEY_CLEAR;
+      return middle_digit(random);
+    };
+    unsigned next = pick(rig.model());
+    for (int count = 0; count < RANDOM_KEYS; ++count) {
+      unsigned code = next;
+      CalcModel after = rig.model();
+      if (after.key(code).div_zero_halt) {
+        if (div_zero < RANDOM_DIV_ZERO_MAX && percent(random) < 25) {
+          ++div_zero;
+          rig.type(code, name);
+          rig.start_program(std::string(name) + " START");
+          next = pick(rig.model());
+          continue;
+        }
+        code = middle_digit(random);
+        after = rig.model();
+        after.key(code);
+      }
+      next = pick(after);
+      if (!rig.pending_press() && percent(random) < 5) rig.knock(any_key(random));
+      // Pressed at the strobe when this key may start a multiply or divide.
+      const bool may_work =
+          code > pcalc_model::CALC_KEY_DIGIT_LAST && code != pcalc_model::CALC_KEY_CLEAR;
+      CalcModel next_probe = after;
+      const bool overlap =
+          may_work && next != code && percent(random) < 30 && !next_probe.key(next).div_zero_halt;
+      rig.type(code, name, overlap ? static_cast<int>(next) : -1);
+    }
+    rig.finish();
+    harness.note("seed=" + std::string(seed_name) +
+                 " div_zero_intended=" + std::to_string(div_zero));
+  }
+  harness.report(failures, notes);
+}
+}  // namespace
+
+PCALC_TOP_TEST(calc_random_garnet) {
+  random_keys(digits, SEED_RANDOM_GARNET, "SEED_RANDOM_GARNET", "calc_random_garnet", failures,
+              notes);
+}
+
+PCALC_TOP_TEST(calc_random_hematite) {
+  random_keys(digits, SEED_RANDOM_HEMATITE, "SEED_RANDOM_HEMATITE", "calc_random_hematite",
+              failures, notes);
+}
+
+PCALC_TOP_TEST(calc_random_iolite) {
+  random_keys(digits, SEED_RANDOM_IOLITE, "SEED_RANDOM_IOLITE", "calc_random_iolite", failures,
+              notes);
+}
+
+}  // namespace pcalc_tb
