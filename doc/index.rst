@@ -29,6 +29,7 @@ as "the listings".
    family
    norm
    vfd
+   kam
 
 Block diagram
 -------------

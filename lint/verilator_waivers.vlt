@@ -5,3 +5,5 @@ lint_off -rule UNUSEDPARAM -file "*/pcalc_pkg.sv"
 // Each companion block's package likewise serves all of that block's units.
 lint_off -rule UNUSEDPARAM -file "*/pvfd_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/pnorm_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/pkam_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/pdrum_pkg.sv"

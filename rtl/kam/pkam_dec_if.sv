@@ -1,0 +1,38 @@
+// pkam_dec_if: the SEC-DED decoder's verdict on the word the storage reads this clock,
+// combinational. The controller, the register unit and the scrubber each use the verdict when
+// the read port is theirs.
+interface pkam_dec_if;
+  import pkam_pkg::*;
+
+  logic  [CHECK_W-1:0] syndrome;
+  logic                single;
+  logic                uncorr;
+  data_t               data;
+  code_t               code;
+
+  // verilog_format: off  // one modport port per line
+  modport dec(
+      output syndrome,
+      output single,
+      output uncorr,
+      output data,
+      output code
+  );
+
+  modport user(
+      input syndrome,
+      input single,
+      input uncorr,
+      input data,
+      input code
+  );
+
+  modport monitor(
+      input syndrome,
+      input single,
+      input uncorr,
+      input data,
+      input code
+  );
+  // verilog_format: on
+endinterface
