@@ -30,6 +30,7 @@ as "the listings".
    norm
    vfd
    kam
+   drum
 
 Block diagram
 -------------

@@ -1,0 +1,1091 @@
+pundit_drum: print-drum timing sequencer
+========================================
+
+``pundit_drum`` drives the print mechanism of a printing calculator: a drum that turns
+continuously with a ring of characters for every column, one hammer solenoid per column,
+a ribbon colour shift, a paper feed and the drum motor. The host loads a line into one of
+two line-buffer banks and queues it; the block starts the motor, follows the drum position
+from its two sensors, fires each column's hammer when that column's character passes
+under it, pulses the feed and takes the next line on the next revolution. It is a
+companion block of pundit_calc and follows the family's conventions (see *Companion
+blocks: shared conventions and cells*). Its files are under ``rtl/drum/``, listed in
+``rtl/drum/files.f``; the package ``pdrum_pkg`` holds every constant named here.
+
+The mechanism
+-------------
+
+::
+
+                 ┌──────────── print drum, one ring of characters per column ────────────┐
+   motor_o ────►[motor driver]────► drum motor            turns continuously while on
+   tp_i    ◄──── timing sensor                            one pulse per character position
+   rp_i    ◄──── reset sensor                             one pulse per revolution, at position 0
+   hammer_o[k]─►[solenoid driver]─► hammer of column k    presses paper and ribbon on the drum
+   color_o ────►[solenoid driver]─► ribbon shift          red half of the ribbon while on
+   feed_o  ────►[solenoid driver]─► paper feed            advances the paper one line
+
+Every output is a logic-level, active-high flop; the solenoid and motor drivers (with their
+flyback diodes) are on the board. ``tp_i`` and ``rp_i`` are high while the sensor sees its
+mark; both are asynchronous.
+
+* The drum carries POSITIONS characters per ring (POSITIONS <= 16, a register). The
+  timing sensor pulses once per character position, the reset sensor once per revolution.
+  The tracker numbers the timing pulses from the reset pulse, so the reset pulse's
+  filtered edge must come after that of the last position's timing pulse and no later
+  than that of position 0.
+* A hammer struck at the right moment prints that column's character. The strike lands
+  a fixed mechanical time after the timing pulse, so each hammer goes on DELAY clocks
+  after the filtered timing-pulse edge and stays on for ON_TIME clocks.
+* Every solenoid draws its peak current while on; MAX_SIMUL caps how many pulse timers
+  (so how many hammers) are busy at once, those still running from earlier timing pulses
+  included. Columns beyond the cap wait a revolution for the same position.
+* A two-colour ribbon prints red while ``color_o`` is high; the block sets it for the whole
+  line, before the line's first strike.
+* After the line's last strike the paper feed solenoid pulses for FEED_TIME clocks. The
+  drum keeps turning, so the next line waits for the next reset pulse.
+* A drum that stops (jammed paper, motor fault) sends no timing pulses: after STALL_TIME
+  clocks without one the block turns everything off.
+
+One revolution
+--------------
+
+Not to scale: POSITIONS = 8, COLUMNS = 4, line *n* red with column 0 and column 3 at
+position 2, column 1 at position 5, column 2 "no print"; MAX_SIMUL >= 2; line *n+1*
+queued in black.
+
+::
+
+                revolution r: line n                                      revolution r+1: line n+1
+   rp_i      _/‾‾\_________________________________________________________/‾‾\_______________
+   tp_i      ____/‾\___/‾\___/‾\___/‾\___/‾\___/‾\___/‾\___/‾\_____________/‾\___/‾\___/‾\__
+   position      0     1     2     3     4     5     6     7     (gap)     0     1     2
+   hammer_o[0] ___________________/‾‾‾‾\_______________________________________________________
+   hammer_o[3] ___________________/‾‾‾‾\_______________________________________________________
+   hammer_o[1] _____________________________________/‾‾‾‾\_____________________________________
+   hammer_o[2] ________________________________________________________________________________
+   color_o   ‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾\__________________________________________
+   feed_o    __________________________________________/‾‾‾‾‾‾‾‾‾‾‾\___________________________
+   motor_o   ‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾
+   state     ARMED|PRINT ..............................| FEED      |RDY|ARMED|PRINT ..........
+   bank A    PRINTING .................................| FREE (host reloads it) ...............
+   bank B    QUEUED ...................................................|PRINTING ............
+
+The line ends when its last hammer goes off: the bank is released, LINE_DONE sets and the
+feed pulses. The next line is armed (colour set, bank printing) when the feed ends and
+starts at the next reset pulse. A drum with fewer characters than timing pulses, or a
+blank sector for the feed, is programmed as the full pulse count with "no print" on the
+unused positions.
+
+Block diagram
+-------------
+
+::
+
+   Wishbone ─► pcom_wb_front ─reg_if─► pdrum_regs ─► irq_o
+                                        │  cfg_if: settings and RUNNING to every unit;
+                                bank_if │  status and causes back from every unit
+                                        ▼
+                                   pdrum_lbuf ◄─── line_if: arm, release, flush ───┐
+                                   2 banks                                         │
+                                        │ line_if: entries                         │
+                                        ▼                                          │
+   tp_i ─► pdrum_sensor ─tp_if─┐   pdrum_sched ◄── seq_if: line_start, ──────── pdrum_seq ─► motor_o
+   rp_i ─► pdrum_sensor ─rp_if─┤   pick, cap,      line_abort; idle back        ▲  ▲  │ ─► color_o
+           sync2, glitch filter│   COLUMNS x                                    │  │  │ ─► feed_o
+                               │   pulse timers ─► hammer_o                     │  │  │
+                               ▼        ▲                                       │  │  │
+                          pdrum_track ──┘ track_if: tp_event, tp_pos            │  │  │
+                          position, ───── track_if: rev_start, sync_err ────────┘  │  │
+                          count,    ───── track_if: stall ─────────────────────────┘  │
+                          stall     ◄──── track_if: motor_on ─────────────────────────┘
+
+Parameters
+----------
+
+======== ======= =========== ==========================================
+name     default legal range meaning
+======== ======= =========== ==========================================
+COLUMNS  16      1 .. 24     print columns, one hammer each
+======== ======= =========== ==========================================
+
+Elaboration fails (``$fatal``) outside the range. The drum's positions per revolution are
+a register (POSITIONS, 1 .. 16), not a parameter.
+
+Top-level ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - port
+     - dir
+     - meaning
+   * - clk_i
+     - in
+     - the clock
+   * - rst_i
+     - in
+     - synchronous reset, active high
+   * - wb_adr_i[11:2], wb_sel_i[3:0], wb_cyc_i, wb_stb_i, wb_we_i, wb_dat_i[31:0]
+     - in
+     - Wishbone B4 classic slave inputs
+   * - wb_dat_o[31:0], wb_ack_o, wb_err_o
+     - out
+     - Wishbone responses, one wait state
+   * - tp_i
+     - in
+     - timing sensor, high during a pulse, asynchronous
+   * - rp_i
+     - in
+     - reset sensor, high during a pulse, asynchronous
+   * - hammer_o[COLUMNS-1:0]
+     - out
+     - hammer solenoid of column k on bit k, active high
+   * - color_o
+     - out
+     - ribbon colour shift, high: red
+   * - feed_o
+     - out
+     - paper feed solenoid, active high
+   * - motor_o
+     - out
+     - drum motor on, active high
+   * - irq_o
+     - out
+     - level: a cause is set and enabled
+
+Every output is driven from a flop.
+
+Units and interfaces
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 28 54
+
+   * - unit
+     - file
+     - role and ports besides ``clk_i``, ``rst_i``
+   * - pundit_drum
+     - rtl/drum/pundit_drum.sv
+     - top: parameter COLUMNS, flat ports, the range check, instances and interfaces
+   * - pcom_wb_front
+     - rtl/common/pcom_wb_front.sv
+     - the family's Wishbone front end: the ``wb_*`` ports, ``pcom_reg_if.front``
+   * - pdrum_regs
+     - rtl/drum/pdrum_regs.sv
+     - parameter COLUMNS; address decode, refusal rules, settings, RUNNING, causes,
+       ``irq_o``; ``pcom_reg_if.regs``, ``pdrum_cfg_if.regs``, ``pdrum_bank_if.regs``,
+       ``pdrum_sensor_if.regs`` (two), ``pdrum_track_if.regs``, ``pdrum_seq_if.regs``
+   * - pdrum_lbuf
+     - rtl/drum/pdrum_lbuf.sv
+     - parameter COLUMNS; the line-buffer wrapper: two banks of COLUMNS entries and two
+       ATTR bits in flops (at most 242 bits), bank roles, NEXT, the printing bank;
+       ``pdrum_bank_if.lbuf``, ``pdrum_line_if.lbuf``, ``pdrum_cfg_if.lbuf``
+   * - pdrum_sensor
+     - rtl/drum/pdrum_sensor.sv
+     - one per sensor (instances for ``tp_i`` and ``rp_i``): ``pcalc_sync2`` then
+       ``pcom_glitch_filter``; ``sensor_i``, ``pdrum_sensor_if.sensor``
+   * - pcalc_sync2
+     - rtl/pcalc_sync2.sv
+     - the family's two-flop synchronizer, WIDTH 1, RESET_VALUE 0
+   * - pcom_glitch_filter
+     - rtl/common/pcom_glitch_filter.sv
+     - shared cell, flat ports (below)
+   * - pdrum_track
+     - rtl/drum/pdrum_track.sv
+     - position tracker, pulse count check, stall timer; ``pdrum_sensor_if.track`` (two),
+       ``pdrum_cfg_if.track``, ``pdrum_track_if.track``
+   * - pdrum_sched
+     - rtl/drum/pdrum_sched.sv
+     - parameter COLUMNS; pick stage, columns still to print, the MAX_SIMUL cap, COLUMNS
+       pulse timers, ``hammer_o``; ``pdrum_track_if.sched``, ``pdrum_seq_if.sched``,
+       ``pdrum_line_if.sched``, ``pdrum_cfg_if.sched``
+   * - pdrum_pulse_timer
+     - rtl/drum/pdrum_pulse_timer.sv
+     - one column's delay and on-time counter and its ``hammer_o`` flop, flat ports
+       (below); COLUMNS instances inside ``pdrum_sched``
+   * - pdrum_seq
+     - rtl/drum/pdrum_seq.sv
+     - line sequencer, its time counter, line revolutions, ``motor_o``, ``color_o``,
+       ``feed_o``; ``pdrum_seq_if.seq``, ``pdrum_track_if.seq``, ``pdrum_line_if.seq``,
+       ``pdrum_cfg_if.seq``
+
+Every interface also has a ``monitor`` modport (all inputs) for the bound checkers.
+``pcom_reg_if`` is described in the family chapter. "Strobe" below means high for one
+clock and acting at the edge that ends that clock.
+
+.. list-table:: pdrum_sensor_if (modports sensor, regs, track, monitor), one per sensor
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - signal
+     - driver
+     - meaning
+   * - width[15:0]
+     - regs
+     - FILTER.TP_WIDTH or FILTER.RP_WIDTH
+   * - level
+     - sensor
+     - filtered level (STATUS.TP_LEVEL, STATUS.RP_LEVEL), a flop
+   * - rise
+     - sensor
+     - a flop, high in the first clock in which ``level`` is 1: the filtered edge
+
+.. list-table:: pdrum_cfg_if (modports regs, track, sched, seq, lbuf, monitor)
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - signal
+     - driver
+     - meaning
+   * - run
+     - regs
+     - STATUS.RUNNING
+   * - positions[4:0], max_simul[4:0]
+     - regs
+     - POSITIONS, MAX_SIMUL
+   * - delay[19:0], on_time[19:0]
+     - regs
+     - DELAY, ON_TIME
+   * - feed_time[27:0], spinup_time[27:0], stall_time[27:0]
+     - regs
+     - FEED_TIME, SPINUP_TIME, STALL_TIME
+   * - idle_time[31:0]
+     - regs
+     - IDLE_TIME
+
+.. list-table:: pdrum_track_if (modports track, seq, sched, regs, monitor)
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - signal
+     - driver
+     - meaning
+   * - motor_on
+     - seq
+     - ``motor_o`` in this clock; the tracker clears itself while it is 0
+   * - tp_event
+     - track
+     - flop: a synchronized timing pulse was seen in the clock before
+   * - tp_pos[3:0]
+     - track
+     - flop: that pulse's position; holds between events
+   * - rev_start
+     - track
+     - flop: a reset pulse began a synchronized revolution in the clock before
+   * - sync_err
+     - track
+     - flop: a pulse count error was found in the clock before
+   * - stall
+     - track
+     - combinational: STALL_TIME clocks without a timing pulse end with this clock
+   * - synced
+     - track
+     - STATUS.SYNCED
+   * - tp_count[4:0]
+     - track
+     - STATUS.TP_COUNT
+
+.. list-table:: pdrum_seq_if (modports seq, sched, regs, monitor)
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - signal
+     - driver
+     - meaning
+   * - state[2:0]
+     - seq
+     - ``seq_state_e``, STATUS.STATE
+   * - printing
+     - seq
+     - state is PRINT
+   * - line_start
+     - seq
+     - strobe: the armed line starts (the scheduler loads the columns to print)
+   * - line_abort
+     - seq
+     - strobe: every timer and every column to print is cleared
+   * - line_done
+     - seq
+     - strobe: the line is complete (LINE_DONE cause)
+   * - line_revs[4:0]
+     - seq
+     - STATUS.LINE_REVS
+   * - idle
+     - sched
+     - combinational: no column left to print and every pulse timer idle
+
+.. list-table:: pdrum_bank_if (modports regs, lbuf, monitor)
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - signal
+     - driver
+     - meaning
+   * - bank, idx[4:0]
+     - regs
+     - bank and column of the access, or bank of the QUEUE
+   * - entry_we, wentry
+     - regs
+     - strobe: write ``wentry`` (``entry_t``) into column ``idx`` of ``bank``
+   * - attr_we, wred
+     - regs
+     - strobe: write ``wred`` into ATTR[``bank``].RED
+   * - queue_we
+     - regs
+     - strobe: ``bank`` becomes QUEUED
+   * - rentry
+     - lbuf
+     - ``entry_t`` at ``bank``, ``idx``, combinational
+   * - red[1:0]
+     - lbuf
+     - ATTR[b].RED of each bank
+   * - state[1:0]
+     - lbuf
+     - ``bank_state_e`` of each bank, STATUS.BANK0, STATUS.BANK1
+   * - next_bank
+     - lbuf
+     - STATUS.NEXT
+   * - bad[1:0]
+     - lbuf
+     - bank b holds an entry k < COLUMNS with PRINT = 1 and POS >= POSITIONS,
+       combinational
+
+.. list-table:: pdrum_line_if #(COLUMNS) (modports lbuf, seq, sched, monitor)
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - signal
+     - driver
+     - meaning
+   * - arm
+     - seq
+     - strobe: bank NEXT becomes PRINTING and the printing bank
+   * - release_line
+     - seq
+     - strobe: the printing bank becomes FREE
+   * - flush
+     - seq
+     - strobe: every bank becomes FREE
+   * - pending
+     - lbuf
+     - a bank is QUEUED
+   * - next_red, print_red
+     - lbuf
+     - ATTR.RED of bank NEXT and of the printing bank
+   * - entries[COLUMNS-1:0]
+     - lbuf
+     - ``entry_t`` each: every entry of the printing bank (the bank last armed)
+
+Shared cells
+------------
+
+``pcom_glitch_filter`` (``rtl/common/``, for any block that filters a synchronized
+input) has a parameter WIDTH_W (default 16) and these ports:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - port
+     - dir
+     - meaning
+   * - clk_i, rst_i
+     - in
+     - clock, synchronous reset
+   * - d_i
+     - in
+     - the input, already synchronized
+   * - width_i[WIDTH_W-1:0]
+     - in
+     - N: clocks a new level must hold; 0 acts as 1
+   * - level_o
+     - out
+     - filtered level, a flop, 0 after reset
+   * - rise_o
+     - out
+     - a flop, high in the first clock in which ``level_o`` is 1
+
+``pdrum_pulse_timer`` has ports ``clk_i``, ``rst_i``, ``start_i`` (strobe),
+``clear_i`` (strobe, wins over ``start_i``), ``delay_i[19:0]``, ``on_time_i[19:0]``,
+``busy_o`` and ``hammer_o`` (a flop); its timing is in *Firing* below.
+
+Sensor front end
+----------------
+
+Each sensor input passes ``pcalc_sync2`` and then the glitch filter, like the keypad's
+debounce in pundit_calc but counted in clocks: a new level must hold for N consecutive
+clocks (N = FILTER.TP_WIDTH or FILTER.RP_WIDTH, 1 .. 65,535) before the filtered level
+takes it. A pulse or a gap shorter than N yields no edge.
+
+* Synchronizer: a level that ``tp_i`` has at edge c shows at the synchronizer's output in
+  clock c+1 (clock c lasts from edge c to edge c+1).
+* Filter: at each edge the count goes to 0 if the synchronized input equalled the
+  filtered level in the clock before; otherwise, if the count was N-1, the filtered level
+  takes the input's level and the count goes to 0; otherwise the count rises by one.
+* The filtered edge is the clock in which ``rise`` is high, the first clock with the
+  filtered level 1. Only rising edges are used downstream.
+
+So a pulse that ``tp_i`` shows at N consecutive edges, c .. c+N-1, gives a filtered edge
+in clock E = c + N + 1; one shown at N-1 edges gives none. A gap in a pulse is filtered
+the same way.
+
+::
+
+   edge / clock    c-1   c     c+1   c+2  ...  c+N-1  c+N   c+N+1  c+N+2
+   tp_i at edge     0    1     1     1          1      x     x      x
+   synchronized     0    0     1     1          1      1     x      x
+   count            0    0     0     1         N-2    N-1    0      .
+   level            0    0     0     0          0      0     1      1
+   rise             0    0     0     0          0      0     1      0
+
+The filters run at all times from reset; the tracker ignores their edges while the motor
+is off.
+
+Position tracker
+----------------
+
+The tracker runs while ``motor_o`` is 1 and is cleared (not synchronized, count 0, stall
+timer 0) at every edge that ends a clock with ``motor_o`` 0. It works on the filtered
+edges; ``tp`` and ``rp`` below mean a filtered edge of the timing or reset sensor in the
+clock considered. Its count is the number of timing pulses since the last reset pulse.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - in a clock with
+     - the tracker, at the edge that ends it
+   * - ``rp``, synchronized, count != POSITIONS
+     - SYNC error: ``sync_err``, not synchronized, count 0; a ``tp`` in the same clock is
+       ignored
+   * - ``rp``, otherwise
+     - synchronized, ``rev_start``; with a ``tp`` in the same clock: ``tp_event`` with
+       position 0 and count 1, else count 0
+   * - ``tp`` alone, count = POSITIONS
+     - SYNC error: ``sync_err``, not synchronized, count 0
+   * - ``tp`` alone, otherwise
+     - count + 1; if synchronized, ``tp_event`` with position = count (before the add)
+
+So position 0 is the first timing pulse whose filtered edge is in the same clock as the
+reset pulse's or later, and the count check runs at every reset pulse of a synchronized
+revolution. Before the first reset pulse after the motor starts, and after a SYNC error
+until the next reset pulse, the tracker is not synchronized: timing pulses are counted
+(more than POSITIONS of them without a reset pulse is a SYNC error, so a dead reset sensor
+is reported once every POSITIONS + 1 pulses) but none fires a hammer. The reset pulse that
+finds a short count does not resynchronize; the one after it does.
+
+Stall: the tracker counts consecutive clocks without a ``tp`` while the motor is on, from
+0 at motor start. With S = STALL_TIME, if the motor is on from clock M and no timing pulse
+arrives, ``stall`` is high in clock M+S-1; after a ``tp`` in clock T, in clock T+S. The
+sequencer stops at the edge that ends that clock. The stall timer also runs during
+spin-up: STALL_TIME must exceed the time from motor start to the first timing pulse.
+
+Line buffer
+-----------
+
+Two banks, 0 and 1, of COLUMNS entries and one ATTR word each. A bank is FREE, QUEUED or
+PRINTING (STATUS.BANK0, STATUS.BANK1); after reset both are FREE with every entry "no
+print" and RED 0.
+
+============ ======== ================== ==========================================
+bits         field    value              meaning
+============ ======== ================== ==========================================
+3:0          POS      0 .. POSITIONS-1   drum position of the column's character
+4            PRINT    1                  print the character at POS
+4            PRINT    0                  no print (POS kept, unused)
+31:5         \-       0                  read 0, dropped on write
+============ ======== ================== ==========================================
+
+* The host writes entries and ATTR of a FREE bank only; a write to a QUEUED or PRINTING
+  bank is refused (ERR). Reads of either bank are always answered.
+* COMMAND.QUEUE with COMMAND.BANK = b makes bank b QUEUED at its accepting edge. It is
+  refused if bank b is not FREE, if it holds an entry k < COLUMNS with PRINT = 1 and
+  POS >= POSITIONS, or in a clock in which ``stall`` is high.
+* Lines print in the order queued. NEXT (STATUS.NEXT) names the bank armed next: after
+  every edge at which exactly one bank is QUEUED, NEXT is that bank; otherwise it holds
+  (reset 0). Both banks are QUEUED only while no line is armed or printing.
+* The sequencer arms bank NEXT (QUEUED to PRINTING) when it takes the line, releases it
+  (to FREE) at the edge at which the line ends or is abandoned, and flushes both banks to
+  FREE when it stops.
+* A line with no PRINT entry is legal: it prints nothing and feeds the paper.
+
+Firing
+------
+
+At each synchronized timing pulse of position p while a line prints, the scheduler
+picks, among the columns still to print whose entry has POS = p, the lowest-numbered
+ones, at most MAX_SIMUL minus the number of pulse timers busy in the pick clock, and
+starts their pulse timers. The rest stay to print and
+wait for p on a later revolution. A column is picked once per line; a line starts with
+every column whose PRINT is 1 still to print. Picks happen only in PRINT, from the
+revolution that the line's start opens.
+
+The pipeline from a timing pulse whose filtered edge is in clock E (D = DELAY, 3 ..
+1,048,575; T = ON_TIME, 1 .. 1,048,575):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - clock
+     - event
+   * - E
+     - filtered edge (``tp_if.rise``)
+   * - E+1
+     - tracker: ``tp_event``, ``tp_pos`` = p; a line armed and a reset pulse in clock E
+       give ``rev_start`` and ``line_start`` here
+   * - E+2
+     - scheduler: pick from the columns still to print (those of a line started at E+1
+       included) and the printing bank's entries
+   * - E+3
+     - the picked columns' timers run; they leave the columns still to print
+   * - E+D .. E+D+T-1
+     - ``hammer_o[k]`` is 1 for each picked column k: exactly T clocks
+   * - E+D+T
+     - the hammers are 0 again and those timers idle
+
+Each timer runs on its own, so hammers picked at later pulses may overlap earlier ones,
+but the pick counts the timers still busy, so at no clock are more than MAX_SIMUL timers
+busy or hammers on. When D + T is longer than the timing pulse period, columns of the
+next position may therefore wait a revolution. With
+``tp_i`` first seen high at edge c, a hammer goes on in clock c + N + 1 + D.
+
+When every timer is idle again before the next timing pulse (D + T shorter than its
+period), a line strikes in max over p of ceil(n_p / MAX_SIMUL) revolutions, n_p being the
+number of its columns at position p. STATUS.LINE_REVS counts the revolutions a line spans: 1 at
+its start, plus 1 at each ``rev_start`` while it prints (one more than the striking
+revolutions when the last hammer is still busy at the next reset pulse), saturating at
+31; it holds until the next line starts.
+
+Line sequencer
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - state
+     - outputs
+     - left when
+   * - STOPPED
+     - all off
+     - RUNNING is 1: IDLE
+   * - IDLE
+     - all off
+     - a bank is QUEUED: SPINUP
+   * - SPINUP
+     - motor
+     - after SPINUP_TIME clocks: READY
+   * - READY
+     - motor
+     - a bank is QUEUED: ARMED (arm bank NEXT); else after IDLE_TIME clocks: IDLE
+   * - ARMED
+     - motor, colour
+     - ``rev_start``: PRINT (``line_start``, LINE_REVS 1)
+   * - PRINT
+     - motor, colour, hammers
+     - scheduler idle: FEED (release, LINE_DONE); else ``sync_err``: READY (release,
+       line abandoned)
+   * - FEED
+     - motor, feed
+     - after FEED_TIME clocks: READY
+
+In every state but STOPPED, RUNNING 0 or ``stall`` takes it to STOPPED at the next edge,
+before any other rule: both banks are flushed and a printing line is abandoned.
+``motor_o`` is 1 in SPINUP, READY, ARMED, PRINT and FEED; ``feed_o`` in FEED; ``color_o``
+in ARMED and PRINT when the printing bank's RED is 1. "After X clocks" means the state
+lasts exactly X clocks from the edge that enters it.
+
+* Colour: set at the arm edge, so the ribbon shifts while the sequencer waits for the
+  reset pulse, before the line's first strike; cleared at the edge the line ends.
+* Motor: on from the edge after a line is queued in IDLE; off after IDLE_TIME clocks in
+  READY with nothing queued, on STOP and on a stall.
+
+The end of a line and the start of the next, X being the clock in which the line's last
+hammer is 0 again (clock E+D+T of its last pick; for a line with nothing to print, its
+first PRINT clock):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - clock
+     - event
+   * - X
+     - PRINT, scheduler idle: ``line_done``, ``release_line``
+   * - X+1 .. X+FEED_TIME
+     - FEED: ``feed_o`` 1, ``color_o`` 0; the bank FREE and LINE_DONE set from X+1
+   * - X+FEED_TIME+1
+     - READY
+   * - X+FEED_TIME+2
+     - ARMED, if a bank is QUEUED: ``color_o`` per its RED, bank PRINTING
+   * - R, R >= X+FEED_TIME+1
+     - filtered edge of the first reset pulse in or after clock X+FEED_TIME+1
+   * - R+1, R+2
+     - ``rev_start`` and ``line_start``; PRINT from R+2
+
+Throughput: with MAX_SIMUL not reached, all strikes of a line fall in its first
+revolution, and the next queued line prints in the next revolution whenever the reset
+pulse's filtered edge comes at or after clock X + FEED_TIME + 1. A feed that ends later
+costs exactly that one revolution; nothing else loses one.
+
+A SYNC error found during PRINT (unless the line ended in the same clock) clears every
+timer at the next edge: hammers are 0 from the second clock after the filtered edge that
+revealed the error. The line is abandoned, not retried: its bank is FREE again with its
+contents, nothing is fed (the host may queue the same bank again to strike the same
+characters on the same paper line), and the sequencer waits in READY for the next line,
+which starts only after the tracker resynchronizes. A SYNC error in ARMED keeps the
+armed line; in other states it only sets the cause.
+
+Errors, STOP and reset
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - event
+     - found in clock
+     - response
+   * - stall
+     - K: ``stall`` high
+     - at edge K+1: STOPPED, RUNNING 0, drum outputs 0, both banks FREE, STALL cause;
+       ``irq_o`` from K+2 if enabled
+   * - SYNC
+     - E+1: ``sync_err`` high (filtered edge in E)
+     - at edge E+2: SYNC cause; in PRINT the line is abandoned, hammers 0; tracker
+       resynchronizes at the next reset pulse
+   * - STOP
+     - accepted at edge A (RUNNING 0)
+     - at edge A+1: STOPPED, drum outputs 0, both banks FREE, no cause
+   * - reset
+     - ``rst_i`` high at an edge
+     - at that edge: the reset state below; every output 0 from the next clock
+
+The drum outputs are ``hammer_o``, ``color_o``, ``feed_o`` and ``motor_o``; with the ACK in
+clock A, a STOP turns them off in the clock after it. No hammer is ever on longer than
+ON_TIME (the settings cannot change while RUNNING), and none is on outside PRINT, so none
+while the motor is off or the sequencer stopped.
+
+Register map
+------------
+
+Byte addresses in the 4 KiB window; every register is one 32-bit word. Fields not listed
+read 0 and are ignored on write. The settings (0x010 .. 0x030) are written only while
+RUNNING is 0, so every line of a run prints with one set of timings; all times are in
+clocks of 2.5 ns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 8 12 9 49
+
+   * - address
+     - register
+     - bits
+     - field
+     - access
+     - meaning, reset value
+   * - 0x000
+     - STATUS
+     - 0
+     - RUNNING
+     - R
+     - set by START, cleared by STOP or a stall; 0
+   * -
+     -
+     - 1
+     - SYNCED
+     - R
+     - the tracker is synchronized; 0
+   * -
+     -
+     - 2
+     - TP_LEVEL
+     - R
+     - filtered timing-sensor level; 0
+   * -
+     -
+     - 3
+     - RP_LEVEL
+     - R
+     - filtered reset-sensor level; 0
+   * -
+     -
+     - 6:4
+     - STATE
+     - R
+     - sequencer state: 0 STOPPED, 1 IDLE, 2 SPINUP, 3 READY, 4 ARMED, 5 PRINT, 6 FEED; 0
+   * -
+     -
+     - 7
+     - NEXT
+     - R
+     - the bank armed next; 0
+   * -
+     -
+     - 9:8
+     - BANK0
+     - R
+     - bank 0: 0 FREE, 1 QUEUED, 2 PRINTING; 0
+   * -
+     -
+     - 11:10
+     - BANK1
+     - R
+     - bank 1, as BANK0; 0
+   * -
+     -
+     - 20:16
+     - TP_COUNT
+     - R
+     - timing pulses since the last reset pulse (tracker count); 0
+   * -
+     -
+     - 28:24
+     - LINE_REVS
+     - R
+     - revolutions of the current or last line; 0
+   * - 0x004
+     - COMMAND
+     - 0
+     - START
+     - W
+     - 1: RUNNING 1 (nothing if already 1); reads return 0
+   * -
+     -
+     - 1
+     - STOP
+     - W
+     - 1: RUNNING 0, the sequencer stops at the next edge (nothing if already 0)
+   * -
+     -
+     - 2
+     - QUEUE
+     - W
+     - 1: bank BANK becomes QUEUED
+   * -
+     -
+     - 8
+     - BANK
+     - W
+     - the bank QUEUE names
+   * - 0x008
+     - IRQ_EN
+     - 2:0
+     - IRQ_EN
+     - R/W
+     - per-cause enable, bit 0 LINE_DONE, bit 1 STALL, bit 2 SYNC; 0
+   * - 0x00C
+     - IRQ_CAUSE
+     - 0
+     - LINE_DONE
+     - R/W1C
+     - set at the edge at which a line ends; 0
+   * -
+     -
+     - 1
+     - STALL
+     - R/W1C
+     - set at the edge that ends a clock with ``stall`` high; 0
+   * -
+     -
+     - 2
+     - SYNC
+     - R/W1C
+     - set at the edge that ends a clock with ``sync_err`` high; 0
+   * - 0x010
+     - POSITIONS
+     - 4:0
+     - POSITIONS
+     - R/W
+     - timing pulses per revolution, 1 .. 16; 16
+   * - 0x014
+     - MAX_SIMUL
+     - 4:0
+     - MAX_SIMUL
+     - R/W
+     - hammers one pulse starts at most, 1 .. 31 (COLUMNS or more: no cap); 4
+   * - 0x018
+     - FILTER
+     - 15:0
+     - TP_WIDTH
+     - R/W
+     - timing-sensor filter, 1 .. 65,535 clocks; 1,000
+   * -
+     -
+     - 31:16
+     - RP_WIDTH
+     - R/W
+     - reset-sensor filter, 1 .. 65,535 clocks; 1,000
+   * - 0x01C
+     - DELAY
+     - 19:0
+     - DELAY
+     - R/W
+     - filtered timing edge to hammer on, 3 .. 1,048,575; 40,000 (100 us)
+   * - 0x020
+     - ON_TIME
+     - 19:0
+     - ON_TIME
+     - R/W
+     - hammer on-time, 1 .. 1,048,575; 200,000 (0.5 ms)
+   * - 0x024
+     - FEED_TIME
+     - 27:0
+     - FEED_TIME
+     - R/W
+     - feed pulse, 1 .. 268,435,455; 8,000,000 (20 ms)
+   * - 0x028
+     - SPINUP_TIME
+     - 27:0
+     - SPINUP_TIME
+     - R/W
+     - motor start to READY, 1 .. 268,435,455; 40,000,000 (100 ms)
+   * - 0x02C
+     - STALL_TIME
+     - 27:0
+     - STALL_TIME
+     - R/W
+     - clocks without a timing pulse that make a stall, 1 .. 268,435,455; 80,000,000
+       (200 ms)
+   * - 0x030
+     - IDLE_TIME
+     - 31:0
+     - IDLE_TIME
+     - R/W
+     - READY with nothing queued before the motor stops, 1 .. 4,294,967,295;
+       400,000,000 (1 s)
+   * - 0x034
+     - PARAMS
+     - 4:0
+     - COLUMNS
+     - R
+     - the COLUMNS parameter
+   * - 0x040 + 4b
+     - ATTR[b]
+     - 0
+     - RED
+     - R/W
+     - line in bank b prints red, b = 0, 1; 0
+   * - 0x100 + 4k
+     - BANK0[k]
+     - entry
+     - \-
+     - R/W
+     - bank 0, column k, k < COLUMNS; 0 (no print)
+   * - 0x180 + 4k
+     - BANK1[k]
+     - entry
+     - \-
+     - R/W
+     - bank 1, column k, k < COLUMNS; 0 (no print)
+
+Reset words: STATUS 0x0000_0000, IRQ_EN 0, IRQ_CAUSE 0, POSITIONS 0x0000_0010,
+MAX_SIMUL 0x0000_0004, FILTER 0x03E8_03E8, DELAY 0x0000_9C40, ON_TIME 0x0003_0D40,
+FEED_TIME 0x007A_1200, SPINUP_TIME 0x0262_5A00, STALL_TIME 0x04C4_B400, IDLE_TIME
+0x17D7_8400, PARAMS 0x0000_0010 at COLUMNS = 16, ATTR 0, every bank entry 0. STATUS
+shows the state in the accepting clock.
+
+Refused accesses
+----------------
+
+ERR, with no side effect at all, answers:
+
+* any address not in the map: the gaps, ATTR beyond b = 1, BANK0[k] and BANK1[k] with
+  k >= COLUMNS;
+* any write whose ``wb_sel_i`` is not 1111 (reads ignore ``wb_sel_i``);
+* a write to STATUS or PARAMS (read-only);
+* a write to BANKb[k] or ATTR[b] while bank b is not FREE;
+* a write to COMMAND with START and STOP both 1, or STOP and QUEUE both 1;
+* a write to COMMAND with QUEUE = 1 while bank BANK is not FREE, while it holds an entry
+  k < COLUMNS with PRINT = 1 and POS >= POSITIONS, or in a clock with ``stall`` high (the
+  stop at that edge would drop it);
+* a write to a setting (0x010 .. 0x030) while RUNNING is 1;
+* a write to POSITIONS while either bank is not FREE;
+* a write with a value out of range: POSITIONS 0 or above 16, MAX_SIMUL 0, TP_WIDTH or
+  RP_WIDTH 0, DELAY below 3, ON_TIME, FEED_TIME, SPINUP_TIME, STALL_TIME or IDLE_TIME 0.
+
+Every condition is taken in the accepting clock. Everything else is answered with ACK:
+reads of every mapped register, COMMAND (reads 0) and both banks in any role included, and
+writes of the writable fields. COMMAND with no bit set is acknowledged and does nothing.
+
+Interrupts
+----------
+
+Three causes, LINE_DONE (bit 0), STALL (bit 1) and SYNC (bit 2), follow the family's
+convention: sticky, set at the edge of their event, cleared by writing 1 to their
+IRQ_CAUSE bit; a set at the same edge as a clear wins. ``irq_o`` loads at every edge the
+OR over (IRQ_CAUSE AND IRQ_EN) as it was before that edge, so it rises one clock after a
+cause sets (or its enable is written) and falls one clock after the clear.
+
+Reset state
+-----------
+
+A clock edge with ``rst_i`` high puts the block in this state, and holds it while
+``rst_i`` stays high:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - state
+     - after reset
+   * - outputs
+     - ``hammer_o``, ``color_o``, ``feed_o``, ``motor_o``, ``irq_o``, ``wb_ack_o``,
+       ``wb_err_o``, ``wb_dat_o`` all 0
+   * - registers
+     - reset values of the map; RUNNING 0
+   * - line buffer
+     - both banks FREE, every entry 0 (no print), both RED 0, NEXT 0, printing bank 0
+   * - sensors
+     - synchronizer flops 0, filtered levels 0, counts 0, no edge
+   * - tracker
+     - not synchronized, count 0, stall timer 0, no event, ``tp_pos`` 0
+   * - scheduler
+     - no pick, no column to print, every pulse timer idle
+   * - sequencer
+     - STOPPED, time counter 0, LINE_REVS 0
+
+Cycle model
+-----------
+
+The reference model can follow these rules clock by clock. Values on the right are those
+of the clock before the edge; everything updates at the edge together. P = POSITIONS,
+S = STALL_TIME, D = DELAY, T = ON_TIME; ``motor`` is ``motor_o``.
+
+::
+
+   sensor x (x = tp, rp; N = its width, at least 1):
+     meta <= x_i;  s <= meta
+     if s == level:          cnt <= 0;            rise <= 0
+     elif cnt + 1 >= N:      level <= s; cnt <= 0; rise <= s
+     else:                   cnt <= cnt + 1;      rise <= 0
+
+   tracker (tp = tp.rise, rp = rp.rise):
+     stall = motor & !tp & gap == S - 1
+     tp_event <= 0; rev_start <= 0; sync_err <= 0
+     if !motor:                       synced <= 0; count <= 0; gap <= 0
+     else:
+       gap <= tp ? 0 : gap + 1
+       if rp & synced & count != P:   sync_err <= 1; synced <= 0; count <= 0
+       elif rp:                       synced <= 1; rev_start <= 1; count <= tp
+                                      if tp: tp_event <= 1; tp_pos <= 0
+       elif tp & count == P:          sync_err <= 1; synced <= 0; count <= 0
+       elif tp:                       count <= count + 1
+                                      if synced: tp_event <= 1; tp_pos <= count
+
+   sequencer (first matching rule):
+     stop       = state != STOPPED & (!RUNNING | stall)
+     idle       = todo == 0 & every timer idle
+     line_abort = state == PRINT & (stop | sync_err & !idle)
+     stop:                  state <= STOPPED; flush (both banks FREE)
+     STOPPED & RUNNING:     state <= IDLE
+     IDLE & pending:        state <= SPINUP; cnt <= 0
+     SPINUP:                cnt == SPINUP_TIME-1 ? (state <= READY; cnt <= 0) : cnt++
+     READY & pending:       state <= ARMED; arm (NEXT becomes PRINTING, printing bank)
+     READY:                 cnt == IDLE_TIME-1 ? state <= IDLE : cnt++
+     ARMED & rev_start:     state <= PRINT; line_start; revs <= 1
+     PRINT & idle:          state <= FEED; cnt <= 0; release; cause LINE_DONE
+     PRINT & sync_err:      state <= READY; cnt <= 0; release
+     PRINT & rev_start:     revs <= min(revs + 1, 31)
+     FEED:                  cnt == FEED_TIME-1 ? (state <= READY; cnt <= 0) : cnt++
+
+   scheduler:
+     pick <= tp_event; pick_pos <= tp_pos
+     match[k] = todo[k] & entries[k].POS == pick_pos
+     sel      = pick & state == PRINT & !line_abort
+                ? the lowest min(MAX_SIMUL - popcount(busy), popcount(match)) ones
+                  of match : 0            (busy: every timer's busy_o in this clock)
+     if line_abort:        todo <= 0; every timer idle
+     elif line_start:      todo[k] <= entries[k].PRINT   (printing bank, k < COLUMNS)
+     else:                 todo <= todo & ~sel; timer k starts for each k in sel
+
+   timer k started at edge B (B = E+3):
+     busy in clocks B .. B+D+T-4; hammer_o[k] = 1 in clocks B+D-3 .. B+D+T-4
+
+   outputs in a clock, from the state in that clock:
+     motor_o = state in {SPINUP, READY, ARMED, PRINT, FEED}
+     feed_o  = state == FEED
+     color_o = state in {ARMED, PRINT} & ATTR[printing bank].RED
+
+   registers: RUNNING <= 1 on START, 0 on STOP, 0 when stall; causes set on line_done
+   (the PRINT & idle rule taken), stall and sync_err; the line buffer's NEXT follows its rule after
+   every edge.
+
+Host accesses act at their accepting edge as the register map says.
+
+Verification plan
+-----------------
+
+A C++ Verilator harness at the ``pundit_drum`` top with a Wishbone bus-functional model
+like pundit_calc's, a drum plant model (motor on/off with spin-up and coast, POSITIONS
+timing pulses and one reset pulse per revolution at a programmable speed, sensor bounce,
+missing and extra pulses, a jam), a capture of every output per clock, and a reference
+model written from this chapter; named seeds; random initial state; assertions on;
+COLUMNS = 1, 16 and 24. The tests must check:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - group
+     - checks
+   * - registers
+     - every reset word; write and read back of every writable field; unlisted bits read
+       0; COMMAND reads 0; PARAMS; STATUS fields against the model in the accepting clock
+   * - refused accesses
+     - each kind in the list, at its boundary values (POSITIONS 16 and 17, DELAY 2 and
+       3, POS = POSITIONS-1 and POSITIONS): ERR, ``wb_dat_o`` 0, and no change anywhere
+       (registers, banks, roles, NEXT, causes, outputs)
+   * - bus
+     - one ACK or ERR per transfer, one wait state, back-to-back block cycles, no response
+       without CYC and STB, the cycle-abort rule with CYC dropped in the response clock
+   * - glitch filter
+     - for N = 1, 2 and random: a pulse of N clocks gives a filtered edge in clock c+N+1,
+       N-1 clocks gives none; a gap of N-1 inside a pulse gives one edge, a gap of N two;
+       both sensors, through STATUS levels and through hammer timing
+   * - tracker
+     - position 0 with ``rp`` before and in the same clock as ``tp``; no firing before
+       the first reset pulse; count check at every reset pulse (short, long, missing
+       reset pulse); resynchronization at the following reset pulse; TP_COUNT, SYNCED
+   * - firing
+     - hammer on exactly at E+D for exactly T clocks for every column, at DELAY 3 and
+       large values; lowest columns first; MAX_SIMUL 1 .. COLUMNS with several columns
+       at one position; columns left over printed on later revolutions of the same
+       position; LINE_REVS against the model; each column struck once per line
+   * - sequencer
+     - every transition and its exact clock; SPINUP_TIME, IDLE_TIME and FEED_TIME
+       exact; colour set at the arm edge and cleared at line end; blank line; feed one
+       clock after the last hammer
+   * - throughput
+     - back-to-back lines with MAX_SIMUL not reached print in consecutive revolutions
+       when the feed fits before the next reset pulse, and lose exactly one when it ends
+       one clock too late
+   * - line buffer
+     - writes to QUEUED and PRINTING banks refused; reload during printing; order of two
+       queued banks and NEXT; release at line end; QUEUE of a bank with a bad entry
+   * - errors
+     - stall at exactly STALL_TIME clocks after the last timing pulse (and after motor
+       start) with every output 0 the clock after; SYNC during PRINT abandons with
+       hammers 0 two clocks after the edge, bank FREE, no feed; SYNC in ARMED keeps the
+       line; QUEUE in the stall clock refused
+   * - STOP, START
+     - STOP at random clocks in every state: outputs 0 from the clock after the ACK,
+       both banks FREE; START with lines queued; reconfigure between runs
+   * - interrupts
+     - per-cause enables, write-one-to-clear, set winning over a clear at the same edge,
+       ``irq_o`` one clock after cause or enable
+   * - reset in operation
+     - reset while printing, feeding and spinning up: outputs 0 the clock after the reset
+       edge, reset state afterwards
+
+Bound checkers assert at every clock: no ``hammer_o`` bit is 1 while ``motor_o`` is 0
+or the state is not PRINT; each ``hammer_o`` bit, once high, stays high exactly ON_TIME
+clocks; no pick starts more than MAX_SIMUL timers; ``feed_o`` only in FEED and
+``color_o`` only in ARMED or PRINT; ``tp_event``, ``rev_start`` and ``sync_err`` never
+combine except ``tp_event`` with ``rev_start``; a bank is PRINTING exactly when the state
+is ARMED or PRINT, and never both; no entry or ATTR write to a bank that is
+not FREE; one response per accepted request.

@@ -1,0 +1,10 @@
+# pundit_drum RTL file list, in compile order.
+rtl/drum/pdrum_pkg.sv
+rtl/common/pcom_reg_if.sv
+rtl/drum/pdrum_sensor_if.sv
+rtl/drum/pdrum_cfg_if.sv
+rtl/drum/pdrum_track_if.sv
+rtl/drum/pdrum_seq_if.sv
+rtl/drum/pdrum_bank_if.sv
+rtl/drum/pdrum_line_if.sv
+rtl/pcalc_sync2.sv

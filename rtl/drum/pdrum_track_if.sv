@@ -1,0 +1,58 @@
+// pdrum_track_if: drum position events from the tracker, one clock after the filtered sensor
+// edges, and the motor state it needs from the sequencer. tp_event, tp_pos, rev_start and
+// sync_err are flops; stall is combinational, high in the clock that ends a stall.
+interface pdrum_track_if;
+  import pdrum_pkg::*;
+
+  logic                  motor_on;
+  logic                  tp_event;
+  logic [     POS_W-1:0] tp_pos;
+  logic                  rev_start;
+  logic                  sync_err;
+  logic                  stall;
+  logic                  synced;
+  logic [TP_COUNT_W-1:0] tp_count;
+
+  // verilog_format: off  // one modport port per line
+  modport track(
+      input motor_on,
+      output tp_event,
+      output tp_pos,
+      output rev_start,
+      output sync_err,
+      output stall,
+      output synced,
+      output tp_count
+  );
+
+  modport seq(
+      output motor_on,
+      input rev_start,
+      input sync_err,
+      input stall
+  );
+
+  modport sched(
+      input tp_event,
+      input tp_pos
+  );
+
+  modport regs(
+      input sync_err,
+      input stall,
+      input synced,
+      input tp_count
+  );
+
+  modport monitor(
+      input motor_on,
+      input tp_event,
+      input tp_pos,
+      input rev_start,
+      input sync_err,
+      input stall,
+      input synced,
+      input tp_count
+  );
+  // verilog_format: on
+endinterface
