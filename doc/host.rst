@@ -33,8 +33,8 @@ edge (one wait state); the transfer's effect (a write, a command) happens at the
 edge. A strobe still high after its response is the next transfer, so block cycles run at
 one transfer per two clocks. Program-store reads are the one exception: the RAM returns
 data the clock after the address, and ``wb_dat_o`` comes from a flop, so they answer one
-clock later (two wait states). ERR always comes after one wait state, a refused
-program-store read included.
+clock later (two wait states), unless the master ends the cycle first (see `Cycle
+abort`_). ERR always comes after one wait state, a refused program-store read included.
 
 ::
 
@@ -43,6 +43,45 @@ program-store read included.
    wb_adr_i       < A0  >< A1  >
    wb_ack_o     ______|‾‾|__|‾‾|____
                     E1    E3            accepting edges
+
+Cycle abort
+-----------
+
+A master may end a cycle at any clock by dropping ``wb_cyc_i``. The rule:
+
+   ``wb_ack_o`` and ``wb_err_o`` are never high in a clock that follows an edge at
+   which ``wb_cyc_i`` was low.
+
+Sampled at the rising edge this is ``!wb_cyc_i |=> !(wb_ack_o | wb_err_o)``. Both outputs
+are flops, so a response set at an edge stays high for that whole clock even if CYC falls
+inside it; "high only while CYC is high" would need CYC gated onto the outputs. A classic
+master that has dropped CYC ignores the bus, so the registered form is the one it needs.
+
+=========================== ====================================================================
+transfer                    when CYC is dropped before the response is sampled
+=========================== ====================================================================
+one wait state (ACK or ERR) the effect (write, command, W1C) happened at the accepting edge and
+                            stands; the response is already in its flop and is high in the clock
+                            after that edge whatever CYC does; the master ignores it
+program-store read, ACK     accepted at E1, answered after E2: if ``wb_cyc_i`` is low at E2 the
+after two wait states       read is cancelled: no ACK, no ERR, ``wb_dat_o`` not loaded from the
+                            RAM, no other state change
+=========================== ====================================================================
+
+A cancelled read leaves no response pending, so a new cycle is accepted at the first edge
+that sees ``wb_cyc_i & wb_stb_i`` again (E3 at the earliest).
+
+::
+
+   clk          _|‾|_|‾|_|‾|_|‾|_|‾|_
+   wb_cyc_i     __|‾‾‾|_____________     program-store read, CYC dropped
+   wb_stb_i     __|‾‾‾|_____________
+   wb_ack_o     ____________________     cancelled: no ACK after E2
+                    E1  E2
+
+   wb_cyc_i     __|‾‾‾‾‾‾‾‾‾‾‾|_____     the same read, CYC held
+   wb_ack_o     __________|‾‾‾|_____     ACK in the clock after E2
+                    E1  E2  E3
 
 ERR rules
 ---------

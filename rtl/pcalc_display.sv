@@ -12,7 +12,6 @@ module pcalc_display
     output logic                 [3:0] disp_com_o
 );
 
-  localparam int DISP_DIGITS = 4;
   localparam int DIGIT_SEL_W = 2;
   localparam int SEG_W = 7;
   localparam logic [DIGIT_SEL_W-1:0] DIGIT_FIRST = '0;

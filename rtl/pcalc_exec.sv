@@ -15,7 +15,6 @@ module pcalc_exec
 );
 
   localparam int WORD_W = DIGIT_W * DIGITS;
-  localparam int DISP_DIGITS = 4;
   localparam logic [DIGIT_W-1:0] DIGIT_ZERO = 4'd0;
   localparam logic [DIGIT_W-1:0] DIGIT_ONE = 4'd1;
   localparam logic [DIGIT_W-1:0] KEY_CODE_TEN = 4'd10;

@@ -22,6 +22,13 @@ package pcalc_pkg;
   localparam int LC_W = 8;
   localparam int DIGIT_W = 4;
 
+  // Host data word of the Wishbone slave and the register file's host port; the instruction
+  // word happens to be as wide, but the two are separate quantities.
+  localparam int HOST_W = 32;
+
+  // Digits on the display, written by the sequencer's display operations.
+  localparam int DISP_DIGITS = 4;
+
   // Sign nibble of the documents' result format, also display codes.
   localparam logic [3:0] SIGN_POSITIVE = 4'b0000;
   localparam logic [3:0] SIGN_CARRY = 4'b0001;

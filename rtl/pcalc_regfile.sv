@@ -11,8 +11,8 @@ module pcalc_regfile
 );
 
   localparam int WORD_W = DIGIT_W * DIGITS;
-  // Digits carried by one 32-bit host word, and by one byte lane of it.
-  localparam int HALF_DIGITS = 8;
+  // Digits carried by one host word, and by one byte lane of it.
+  localparam int HALF_DIGITS = HOST_W / DIGIT_W;
   localparam int LANE_DIGITS = 2;
 
   logic [WORD_W-1:0] regs_q[NUM_REGS];
@@ -31,8 +31,7 @@ module pcalc_regfile
     host_wide_rdata[WORD_W-1:0] = regs_q[host.reg_idx];
   end
 
-  assign host.rdata = host.half ? host_wide_rdata[2*INSTR_W-1:INSTR_W]
-                                : host_wide_rdata[INSTR_W-1:0];
+  assign host.rdata = host.half ? host_wide_rdata[2*HOST_W-1:HOST_W] : host_wide_rdata[HOST_W-1:0];
 
   assign host_wide_wdata = {host.wdata, host.wdata};
 

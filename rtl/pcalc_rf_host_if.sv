@@ -7,8 +7,8 @@ interface pcalc_rf_host_if;
   logic                 half;
   logic                 we;
   logic [          3:0] byte_en;
-  logic [         31:0] wdata;
-  logic [         31:0] rdata;
+  logic [   HOST_W-1:0] wdata;
+  logic [   HOST_W-1:0] rdata;
 
   // verilog_format: off  // one modport port per line
   modport host(

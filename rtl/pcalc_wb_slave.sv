@@ -1,26 +1,26 @@
 // pcalc_wb_slave: Wishbone B4 classic slave: address decode, ERR rules, the control/status
 // word (CSR), IRQ enable and irq_o. ACK and ERR are registered: one wait state, two for a
-// program-store read. The master is a classic one: it holds CYC, STB, ADR, WE, SEL and DAT
-// unchanged from the strobe until the response, so the request needs no capture here.
+// program-store read. A classic master holds STB, ADR, WE, SEL and DAT until the response,
+// so the request needs no capture; dropping CYC first cancels a program-store read.
 module pcalc_wb_slave
   import pcalc_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_i,
-    input  logic                     [11:2] wb_adr_i,
-    input  logic                     [ 3:0] wb_sel_i,
-    input  logic                            wb_cyc_i,
-    input  logic                            wb_stb_i,
-    input  logic                            wb_we_i,
-    input  logic                     [31:0] wb_dat_i,
-    output logic                     [31:0] wb_dat_o,
-    output logic                            wb_ack_o,
-    output logic                            wb_err_o,
-    output logic                            irq_o,
-           pcalc_ctrl_if.host               ctrl,
-           pcalc_pstore_host_if.host        pstore,
-           pcalc_rf_host_if.host            rf,
-           pcalc_key_if.host                key
+    input  logic                                  clk_i,
+    input  logic                                  rst_i,
+    input  logic                     [      11:2] wb_adr_i,
+    input  logic                     [       3:0] wb_sel_i,
+    input  logic                                  wb_cyc_i,
+    input  logic                                  wb_stb_i,
+    input  logic                                  wb_we_i,
+    input  logic                     [HOST_W-1:0] wb_dat_i,
+    output logic                     [HOST_W-1:0] wb_dat_o,
+    output logic                                  wb_ack_o,
+    output logic                                  wb_err_o,
+    output logic                                  irq_o,
+           pcalc_ctrl_if.host                     ctrl,
+           pcalc_pstore_host_if.host              pstore,
+           pcalc_rf_host_if.host                  rf,
+           pcalc_key_if.host                      key
 );
 
   localparam int ADDR_W = 12;
@@ -119,7 +119,7 @@ module pcalc_wb_slave
   assign key.overrun_clear = w1c_write & wb_dat_i[CSR_KEY_OVERRUN];
 
   // CSR read view.
-  logic [31:0] csr_word;
+  logic [HOST_W-1:0] csr_word;
 
   always_comb begin
     csr_word = '0;
@@ -137,7 +137,7 @@ module pcalc_wb_slave
 
   // Read data for a response given at the accepting edge. Program-store reads load their
   // word one clock later, and refused transfers and writes return 0.
-  logic [31:0] read_word;
+  logic [HOST_W-1:0] read_word;
 
   always_comb begin
     read_word = '0;
@@ -150,14 +150,15 @@ module pcalc_wb_slave
     end
   end
 
-  // Response: exactly one ACK or ERR per accepted transfer, high for one clock.
+  // Response: one ACK or ERR per accepted transfer, high for one clock. A master that drops
+  // CYC before a program-store read is answered has ended the cycle, so that read gets none.
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       wb_ack_o <= 1'b0;
       wb_err_o <= 1'b0;
       pstore_read_pending <= 1'b0;
     end else begin
-      wb_ack_o <= (grant & ~grant_pstore_read) | pstore_read_pending;
+      wb_ack_o <= (grant & ~grant_pstore_read) | (pstore_read_pending & wb_cyc_i);
       wb_err_o <= accept & refuse;
       pstore_read_pending <= grant_pstore_read;
     end
@@ -167,7 +168,7 @@ module pcalc_wb_slave
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       wb_dat_o <= '0;
-    end else if (pstore_read_pending) begin
+    end else if (pstore_read_pending & wb_cyc_i) begin
       wb_dat_o <= pstore.rdata;
     end else if (accept) begin
       wb_dat_o <= read_word;
