@@ -16,6 +16,7 @@ module pcalc_formal_twins
     input logic wb_stb_i,
     input logic wb_we_i,
     input logic [31:0] wb_dat_i,
+    input logic [31:0] wb_dat_o,
     input logic wb_ack_o,
     input logic wb_err_o,
     input logic host_side_effect,  // store request, RF write, command, W1C
@@ -55,6 +56,7 @@ module pcalc_formal_twins
   logic response;
   logic model_accept;
   logic store_read_now;
+  logic model_cancel;
   logic open_q;  // an accepted transfer has had no response yet
   logic store_read_q;  // it was a program-store read
   logic answered_q;  // the last accepted transfer has had its response
@@ -108,6 +110,8 @@ module pcalc_formal_twins
   assign response = wb_ack_o | wb_err_o;
   assign model_accept = wb_cyc_i & wb_stb_i & ~open_q & ~response & ~rst_i;
   assign store_read_now = (wb_adr_i[11:10] == PAGE_PSTORE) && !wb_we_i;
+  // A master that drops CYC before the response has ended the cycle: no response may follow.
+  assign model_cancel = open_q & ~response & ~wb_cyc_i;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -118,16 +122,17 @@ module pcalc_formal_twins
       open_q <= 1'b1;
       store_read_q <= store_read_now;
       answered_q <= 1'b0;
-    end else if (response) begin
+    end else if (response || model_cancel) begin
       open_q <= 1'b0;
       answered_q <= 1'b1;
     end
   end
 
-  // The master the Wishbone proofs assume: a classic one that holds its request.
+  // The master the Wishbone proofs assume: a classic one that holds its request until the
+  // response, or ends the cycle early by dropping CYC.
   a_master_classic_hold :
   assert property (@(posedge clk_i) disable iff (rst_i)
-      wb_cyc_i && wb_stb_i && !response |=> wb_cyc_i && wb_stb_i && $stable(
+      wb_cyc_i && wb_stb_i && !response |=> !wb_cyc_i || (wb_stb_i && $stable(
       wb_adr_i
   ) && $stable(
       wb_sel_i
@@ -135,8 +140,8 @@ module pcalc_formal_twins
       wb_we_i
   ) && (!wb_we_i || $stable(
       wb_dat_i
-  )))
-  else $error("Wishbone master changed a request before its response");
+  ))))
+  else $error("Wishbone master changed a request before its response without dropping CYC");
 
   a_wb_ack_err_exclusive :
   assert property (@(posedge clk_i) disable iff (rst_i) !(wb_ack_o && wb_err_o))
@@ -161,8 +166,18 @@ module pcalc_formal_twins
 
   a_wb_store_read_in_time :
   assert property (@(posedge clk_i) disable iff (rst_i)
-      model_accept && store_read_now ##1 !response |=> wb_ack_o)
-  else $error("no ACK two clocks after an accepted program-store read");
+      model_accept && store_read_now ##1 !response && wb_cyc_i |=> wb_ack_o)
+  else $error("no ACK two clocks after an accepted program-store read with CYC held");
+
+  a_wb_no_response_after_cyc_low :
+  assert property (@(posedge clk_i) disable iff (rst_i) !wb_cyc_i |=> !response)
+  else $error("ACK or ERR in a clock after an edge with CYC low");
+
+  a_wb_cancelled_read_keeps_data :
+  assert property (@(posedge clk_i) disable iff (rst_i) model_cancel && store_read_q |=> $stable(
+      wb_dat_o
+  ))
+  else $error("wb_dat_o loaded for a cancelled program-store read");
 
   a_wb_err_no_side_effect :
   assert property (@(posedge clk_i) disable iff (rst_i) host_side_effect |=> !wb_err_o)

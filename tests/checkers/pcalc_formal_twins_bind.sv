@@ -12,6 +12,7 @@ bind pundit_calc pcalc_formal_twins #(
     .wb_stb_i(wb_stb_i),
     .wb_we_i(wb_we_i),
     .wb_dat_i(wb_dat_i),
+    .wb_dat_o(wb_dat_o),
     .wb_ack_o(wb_ack_o),
     .wb_err_o(wb_err_o),
     .host_side_effect(pstore_host_bus.req || rf_host_bus.we || u_wb_slave.csr_write

@@ -1,6 +1,7 @@
 // pcalc_wb_checker: Wishbone B4 classic slave rules of the host interface at the top-level
 // ports: one registered response per accepted strobe, ACK and ERR exclusive, none without a
-// strobe, the specification's wait states (ERR after exactly one), and zero read data with ERR.
+// strobe, the specification's wait states (ERR after exactly one), zero read data with ERR,
+// and the cycle abort: no response in a clock after an edge with CYC low.
 module pcalc_wb_checker (
     input logic        clk_i,
     input logic        rst_i,
@@ -18,9 +19,11 @@ module pcalc_wb_checker (
   localparam int WAIT_STATES = 1;
   localparam int WAIT_STATES_STORE_READ = 2;
   localparam int AGE_W = 2;
+  localparam logic [1:0] PAGE_PSTORE = 2'b00;
 
   logic             response;
   logic             accept;
+  logic             cancel;
   logic             outstanding;
   logic [AGE_W-1:0] age;
   logic             accepted_we;
@@ -30,6 +33,8 @@ module pcalc_wb_checker (
   assign response = wb_ack_o | wb_err_o;
   // The slave accepts a strobe only when no response is pending or on the bus.
   assign accept = wb_cyc_i & wb_stb_i & ~outstanding & ~response;
+  // A master that drops CYC before the response ends the cycle: nothing is pending after it.
+  assign cancel = outstanding & ~response & ~wb_cyc_i;
   assign store_read = accepted_store & ~accepted_we;
 
   always_ff @(posedge clk_i) begin
@@ -42,8 +47,8 @@ module pcalc_wb_checker (
       outstanding    <= 1'b1;
       age            <= AGE_W'(1);
       accepted_we    <= wb_we_i;
-      accepted_store <= (wb_adr_page == 2'b00);
-    end else if (response) begin
+      accepted_store <= (wb_adr_page == PAGE_PSTORE);
+    end else if (response || cancel) begin
       outstanding <= 1'b0;
     end else if (outstanding && age != '1) begin
       age <= age + AGE_W'(1);
@@ -72,5 +77,15 @@ module pcalc_wb_checker (
   a_err_read_zero :
   assert property (@(posedge clk_i) disable iff (rst_i)
       wb_err_o && outstanding && !accepted_we |-> wb_dat_o == '0);
+
+  // Cycle abort: both outputs are flops, so the rule is on the clock after the CYC-low edge.
+  a_no_response_after_cyc_low :
+  assert property (@(posedge clk_i) disable iff (rst_i) !wb_cyc_i |=> !response)
+  else $error("ACK or ERR in a clock after an edge with CYC low");
+
+  // A cancelled program-store read leaves the read data register as it was.
+  a_cancelled_read_keeps_data :
+  assert property (@(posedge clk_i) disable iff (rst_i) cancel && store_read |=> $stable(wb_dat_o))
+  else $error("wb_dat_o loaded for a cancelled program-store read");
 
 endmodule

@@ -1,6 +1,7 @@
 // pcalc_formal_wb_props: proof obligations of pcalc_wb_slave, bound into it, and the classic
-// Wishbone master they assume. Each property is one expression, checked outside reset,
-// against a model of the transfers accepted that follows the bus alone.
+// Wishbone master they assume, which may end a cycle at any clock by dropping CYC. Each
+// property is one expression, checked outside reset, against a model of the transfers
+// accepted that follows the bus alone.
 module pcalc_formal_wb_props (
     input logic        clk_i,
     input logic        rst_i,
@@ -10,6 +11,7 @@ module pcalc_formal_wb_props (
     input logic        wb_stb_i,
     input logic        wb_we_i,
     input logic [31:0] wb_dat_i,
+    input logic [31:0] wb_dat_o,
     input logic        wb_ack_o,
     input logic        wb_err_o,
     input logic        side_effect  // any store request, register-file write, command or W1C
@@ -31,12 +33,16 @@ module pcalc_formal_wb_props (
 
   logic response;
   logic model_accept;
+  logic model_cancel;
   logic open_q;  // an accepted transfer has had no response yet
   logic [AGE_W-1:0] age_q;  // clocks since it was accepted
   logic store_read_q;  // it was a program-store read
   logic answered_q;  // the last accepted transfer has had its response
   logic request_waiting_q;  // a strobe was on the bus with no response in the last clock
   logic side_effect_q;
+  logic cyc_low_q;  // CYC was low at the last edge
+  logic store_read_cancelled_q;  // a program-store read was cancelled at the last edge
+  logic [31:0] dat_o_before_q;  // wb_dat_o in the clock before the last edge
   logic [11:2] held_adr_q;
   logic [3:0] held_sel_q;
   logic held_we_q;
@@ -45,6 +51,8 @@ module pcalc_formal_wb_props (
   assign response = wb_ack_o | wb_err_o;
   // A strobe is accepted when none is open and no response is on the bus.
   assign model_accept = wb_cyc_i & wb_stb_i & ~open_q & ~response;
+  // CYC low before the response ends the cycle: the open transfer gets no response.
+  assign model_cancel = open_q & ~response & ~wb_cyc_i;
 
   always_ff @(posedge clk_i) begin
     past_valid_q <= 1'b1;
@@ -55,6 +63,8 @@ module pcalc_formal_wb_props (
       answered_q <= 1'b0;
       request_waiting_q <= 1'b0;
       side_effect_q <= 1'b0;
+      cyc_low_q <= 1'b0;
+      store_read_cancelled_q <= 1'b0;
     end else begin
       if (model_accept) begin
         open_q <= 1'b1;
@@ -62,7 +72,7 @@ module pcalc_formal_wb_props (
         store_read_q <= (wb_adr_i[11:10] == PAGE_PSTORE) && !wb_we_i;
         answered_q <= 1'b0;
       end else begin
-        if (response) begin
+        if (response || model_cancel) begin
           open_q <= 1'b0;
           answered_q <= 1'b1;
         end
@@ -72,11 +82,14 @@ module pcalc_formal_wb_props (
       end
       request_waiting_q <= wb_cyc_i && wb_stb_i && !response;
       side_effect_q <= side_effect;
+      cyc_low_q <= !wb_cyc_i;
+      store_read_cancelled_q <= model_cancel && store_read_q;
     end
     held_adr_q <= wb_adr_i;
     held_sel_q <= wb_sel_i;
-    held_we_q  <= wb_we_i;
+    held_we_q <= wb_we_i;
     held_dat_q <= wb_dat_i;
+    dat_o_before_q <= wb_dat_o;
   end
 
   always_comb begin
@@ -84,10 +97,11 @@ module pcalc_formal_wb_props (
       m_reset_first : assume (rst_i);
     end
     if (!rst_i) begin
-      // Classic master: a strobe and its request stay unchanged until the response; the
+      // Classic master: a strobe and its request stay unchanged until the response, unless
+      // the master drops CYC, which it may do at any clock; with CYC low the rest is free. The
       // data only matters, and so is only held, for a write.
       m_classic_hold :
-      assume (!request_waiting_q || (wb_cyc_i && wb_stb_i && wb_adr_i == held_adr_q
+      assume (!request_waiting_q || !wb_cyc_i || (wb_stb_i && wb_adr_i == held_adr_q
           && wb_sel_i == held_sel_q && wb_we_i == held_we_q
           && (!wb_we_i || wb_dat_i == held_dat_q)));
 
@@ -99,6 +113,11 @@ module pcalc_formal_wb_props (
           || (wb_ack_o && store_read_q && age_q == AGE_TWO))));
       p_response_in_time : assert (!open_q || response || (age_q == AGE_ONE && store_read_q));
       p_err_no_side_effect : assert (!(wb_err_o && side_effect_q));
+      // Cycle abort: both outputs are flops, so the rule is on the clock after the CYC-low
+      // edge; a cancelled program-store read does not load the read data register.
+      p_no_response_after_cyc_low : assert (!(response && cyc_low_q));
+      p_cancelled_read_keeps_data :
+      assert (!(store_read_cancelled_q && wb_dat_o != dat_o_before_q));
     end
   end
 

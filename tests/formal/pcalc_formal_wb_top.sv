@@ -1,6 +1,6 @@
 // pcalc_formal_wb_top: formal harness of pcalc_wb_slave. The bus, the sequencer's status and
-// the read data of the store, register file and key register are free inputs; the bind below
-// puts the proof obligations inside the slave.
+// the read data of the store, register file and key register are free inputs (the master may
+// drop CYC at any clock); the bind below puts the proof obligations inside the slave.
 module pcalc_formal_wb_top
   import pcalc_pkg::*;
 (
@@ -114,6 +114,7 @@ bind pcalc_wb_slave pcalc_formal_wb_props u_formal_wb_props (
     .wb_stb_i(wb_stb_i),
     .wb_we_i(wb_we_i),
     .wb_dat_i(wb_dat_i),
+    .wb_dat_o(wb_dat_o),
     .wb_ack_o(wb_ack_o),
     .wb_err_o(wb_err_o),
     .side_effect(pstore.req || rf.we || csr_write || ctrl.start || ctrl.step || ctrl.cont

@@ -1,10 +1,13 @@
-# pcalc_wb_slave proofs against a classic Wishbone master: one sby task per property.
+# pcalc_wb_slave proofs against a classic Wishbone master that may drop CYC at any clock: one
+# sby task per property.
 [tasks]
 ack_err_exclusive
 one_response
 response_needs_transfer
 response_in_time
 err_no_side_effect
+no_response_after_cyc_low
+cancelled_read_keeps_data
 
 [options]
 mode prove
@@ -21,6 +24,8 @@ one_response: chformal -assert -remove t:$check c:*.p_one_response %d
 response_needs_transfer: chformal -assert -remove t:$check c:*.p_response_needs_transfer %d
 response_in_time: chformal -assert -remove t:$check c:*.p_response_in_time %d
 err_no_side_effect: chformal -assert -remove t:$check c:*.p_err_no_side_effect %d
+no_response_after_cyc_low: chformal -assert -remove t:$check c:*.p_no_response_after_cyc_low %d
+cancelled_read_keeps_data: chformal -assert -remove t:$check c:*.p_cancelled_read_keeps_data %d
 select -assert-count 1 t:$check c:*.p_* %i
 
 [files]

@@ -92,8 +92,10 @@ struct Harness::Impl {
   bool irq_en = false;
   bool in_reset = false;
   // BFM state: the strobe now on the bus and whether its response was seen.
-  enum class Phase { IDLE, ACTIVE, CLOSING };
-  Phase phase = Phase::IDLE;  // CLOSING: response sampled, bus held through that edge
+  enum class Phase { IDLE, ACTIVE, CLOSING, ABORTING };
+  // CLOSING: response sampled, bus held through that edge. ABORTING: a request held for a
+  // set number of edges whatever the responses, then CYC dropped (abort_transfer).
+  Phase phase = Phase::IDLE;
   BusDrive drive;
   bool pending_valid = false;
   BusDrive pending;
@@ -103,6 +105,14 @@ struct Harness::Impl {
   uint64_t response_cycle = 0;
   int response_wait = 0;
   int assert_errors_seen = 0;
+  bool cyc_at_last_edge = false;  // what the BFM drove on wb_cyc_i for the last rising edge
+  // abort_transfer: request queued, edges it still holds CYC for, STB at the CYC-low edge,
+  // and the responses sampled meanwhile.
+  bool abort_pending = false;
+  int abort_edges_left = 0;
+  bool abort_keep_stb = false;
+  std::vector<AbortResponse> abort_responses;
+  int late_responses = 0;
 };
 
 Harness::Harness(int digits, uint64_t seed, const std::string& name) : impl_(new Impl) {
@@ -184,6 +194,13 @@ void Harness::clock(int cycles) {
     if (ack || err) {
       if (s.in_reset) {
         fail("Wishbone response during reset");
+      } else if (!s.cyc_at_last_edge) {
+        ++s.late_responses;
+        fail(std::string("wb_") + (ack ? "ack" : "err") +
+             "_o in a clock after an edge with CYC low (" + (s.drive.we ? "write " : "read ") +
+             hex64(s.drive.byte_addr) + ")");
+      } else if (s.phase == Impl::Phase::ABORTING) {
+        s.abort_responses.push_back(AbortResponse{ack, s.strobe_age, top.wb_dat_o});
       } else if (s.phase != Impl::Phase::ACTIVE) {
         fail(std::string("wb_") + (ack ? "ack" : "err") + "_o with no outstanding strobe");
       } else {
@@ -213,11 +230,22 @@ void Harness::clock(int cycles) {
     if (s.pending_valid && s.phase == Impl::Phase::IDLE) {
       s.drive = s.pending;
       s.pending_valid = false;
-      s.phase = Impl::Phase::ACTIVE;
+      s.phase = s.abort_pending ? Impl::Phase::ABORTING : Impl::Phase::ACTIVE;
+      s.abort_pending = false;
       s.strobe_age = 0;
     }
-    if (s.phase != Impl::Phase::IDLE) {
-      if (s.phase == Impl::Phase::ACTIVE) ++s.strobe_age;
+    if (s.phase == Impl::Phase::ABORTING && s.abort_edges_left == 0) {
+      // The CYC-low edge: the request stays, STB only if asked, then the bus goes idle.
+      top.wb_cyc_i = 0;
+      top.wb_stb_i = s.abort_keep_stb;
+      top.wb_we_i = s.drive.we;
+      top.wb_adr_i = (s.drive.byte_addr & ADDR_WINDOW_MASK) >> 2;
+      top.wb_dat_i = s.drive.data;
+      top.wb_sel_i = s.drive.sel;
+      s.phase = Impl::Phase::IDLE;
+    } else if (s.phase != Impl::Phase::IDLE) {
+      if (s.phase == Impl::Phase::ABORTING) --s.abort_edges_left;
+      if (s.phase == Impl::Phase::ACTIVE || s.phase == Impl::Phase::ABORTING) ++s.strobe_age;
       top.wb_cyc_i = 1;
       top.wb_stb_i = 1;
       top.wb_we_i = s.drive.we;
@@ -234,6 +262,7 @@ void Harness::clock(int cycles) {
       top.wb_dat_i = static_cast<uint32_t>(s.rng());
       top.wb_sel_i = static_cast<uint32_t>(s.rng()) & 0xF;
     }
+    s.cyc_at_last_edge = top.wb_cyc_i != 0;
     top.eval();
 
     top.clk_i = 1;
@@ -254,6 +283,7 @@ void Harness::reset(int cycles) {
   Impl& s = *impl_;
   s.in_reset = true;
   s.pending_valid = false;
+  s.abort_pending = false;
   s.phase = Impl::Phase::IDLE;
   s.top->rst_i = 1;
   clock(cycles);
@@ -291,6 +321,37 @@ bool Harness::transfer(bool we, uint32_t byte_addr, uint32_t wdata, unsigned sel
   s.phase = Impl::Phase::IDLE;
   if (rdata) *rdata = 0;
   return false;
+}
+
+Harness::AbortResult Harness::abort_transfer(bool we, uint32_t byte_addr, uint32_t wdata,
+                                             unsigned sel, int hold_clocks, bool keep_stb,
+                                             int watch_clocks) {
+  Impl& s = *impl_;
+  AbortResult result;
+  const int gap = s.max_gap == 0 ? 0 : static_cast<int>(s.rng() % (s.max_gap + 1));
+  if (gap > 0) clock(gap);
+  s.pending = BusDrive{true, true, we, byte_addr, wdata, sel & 0xFu};
+  s.pending_valid = true;
+  s.abort_pending = true;
+  s.abort_edges_left = hold_clocks < 0 ? 1 : hold_clocks + 1;
+  s.abort_keep_stb = keep_stb;
+  s.abort_responses.clear();
+  const int late_before = s.late_responses;
+  // Clock until the CYC-low edge has been driven; wb_dat_o after each clock is the value of
+  // the clock that edge began.
+  uint32_t data_now = s.top->wb_dat_o;
+  while (s.pending_valid || s.phase == Impl::Phase::ABORTING) {
+    data_now = s.top->wb_dat_o;
+    clock(1);
+  }
+  result.data_before = data_now;
+  for (int n = 0; n <= watch_clocks; ++n) {
+    if (s.top->wb_dat_o != result.data_before) result.data_kept = false;
+    if (n < watch_clocks) clock(1);
+  }
+  result.responses = s.abort_responses;
+  result.late_responses = s.late_responses - late_before;
+  return result;
 }
 
 bool Harness::write(uint32_t byte_addr, uint32_t data, unsigned sel) {

@@ -81,8 +81,9 @@ std::vector<uint32_t> load_hex(const std::string& path);
 // of doc/host.rst (one; two for an acknowledged program-store read; one for every ERR, a
 // refused program-store read included), read data 0 with ERR, and a time-out. Idle clocks
 // drive random address, data, WE and SEL, with CYC or STB (never both) randomly high, to
-// expose a slave that ignores either. A bound SVA checker that fires is recorded as a
-// failure of the test.
+// expose a slave that ignores either. It also fails any response in a clock after an edge at
+// which it drove CYC low (doc/host.rst, Cycle abort). A bound SVA checker that fires is
+// recorded as a failure of the test.
 class Harness {
  public:
   // Fresh VerilatedContext with random initial state (randReset 2, seed), reset applied.
@@ -109,6 +110,26 @@ class Harness {
   std::vector<bool> read_block(const std::vector<uint32_t>& byte_addrs, std::vector<uint32_t>& data);
   uint64_t last_response_cycle() const;
   int last_wait_states() const;  // clocks from the driving edge to the sampled response
+
+  // Cycle abort: one request driven as a transfer drives it (after the usual idle gap), held
+  // with CYC and STB high at the first rising edge and at hold_clocks more, then CYC dropped
+  // at the next edge (STB kept high at that edge if keep_stb, with the request unchanged),
+  // then watch_clocks idle clocks. With hold_clocks 0 CYC is low at E2 of doc/host.rst.
+  // Responses sampled while the request was on the bus are returned, not judged; one in a
+  // clock after the CYC-low edge fails the test.
+  struct AbortResponse {
+    bool ack;
+    int wait_states;  // clocks from the driving edge, as last_wait_states()
+    uint32_t data;    // wb_dat_o with it
+  };
+  struct AbortResult {
+    std::vector<AbortResponse> responses;
+    int late_responses = 0;      // responses after the CYC-low edge (each also a failure)
+    uint32_t data_before = 0;    // wb_dat_o in the clock before the CYC-low edge
+    bool data_kept = true;       // wb_dat_o held that value through every clock after it
+  };
+  AbortResult abort_transfer(bool we, uint32_t byte_addr, uint32_t wdata, unsigned sel,
+                             int hold_clocks, bool keep_stb = false, int watch_clocks = 4);
 
   // Convenience built on the BFM; each fails the test on an unexpected ERR.
   void load_program(const std::vector<uint32_t>& words, unsigned base = 0);
