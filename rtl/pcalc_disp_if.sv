@@ -1,8 +1,10 @@
 // pcalc_disp_if: display register write from the execute unit (DSPS/DSPD); codes[3:0] is
 // digit 0, the rightmost.
 interface pcalc_disp_if;
-  logic        we;
-  logic [15:0] codes;
+  import pcalc_pkg::*;
+
+  logic                           we;
+  logic [DIGIT_W*DISP_DIGITS-1:0] codes;
 
   // verilog_format: off  // one modport port per line
   modport exec(

@@ -4,12 +4,12 @@
 module pcalc_display
   import pcalc_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_i,
-           pcalc_tick_if.sink          tick_in,
-           pcalc_disp_if.display       disp,
-    output logic                 [6:0] disp_seg_o,
-    output logic                 [3:0] disp_com_o
+    input  logic                                   clk_i,
+    input  logic                                   rst_i,
+           pcalc_tick_if.sink                      tick_in,
+           pcalc_disp_if.display                   disp,
+    output logic                 [            6:0] disp_seg_o,
+    output logic                 [DISP_DIGITS-1:0] disp_com_o
 );
 
   localparam int DIGIT_SEL_W = 2;

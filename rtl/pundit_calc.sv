@@ -6,24 +6,24 @@ module pundit_calc
     parameter int DIGITS   = DIGITS_DEFAULT,
     parameter int SCAN_DIV = SCAN_DIV_DEFAULT
 ) (
-    input  logic              clk_i,
-    input  logic              rst_i,
-    input  logic [      11:2] wb_adr_i,
-    input  logic [       3:0] wb_sel_i,
-    input  logic              wb_cyc_i,
-    input  logic              wb_stb_i,
-    input  logic              wb_we_i,
-    input  logic [HOST_W-1:0] wb_dat_i,
-    output logic [HOST_W-1:0] wb_dat_o,
-    output logic              wb_ack_o,
-    output logic              wb_err_o,
-    output logic [       3:0] kp_row_o,
-    input  logic [       3:0] kp_col_i,
-    output logic [       6:0] disp_seg_o,
-    output logic [       3:0] disp_com_o,
-    output logic              key_valid_o,
-    output logic [       3:0] key_code_o,
-    output logic              irq_o
+    input  logic                   clk_i,
+    input  logic                   rst_i,
+    input  logic [           11:2] wb_adr_i,
+    input  logic [            3:0] wb_sel_i,
+    input  logic                   wb_cyc_i,
+    input  logic                   wb_stb_i,
+    input  logic                   wb_we_i,
+    input  logic [     HOST_W-1:0] wb_dat_i,
+    output logic [     HOST_W-1:0] wb_dat_o,
+    output logic                   wb_ack_o,
+    output logic                   wb_err_o,
+    output logic [            3:0] kp_row_o,
+    input  logic [            3:0] kp_col_i,
+    output logic [            6:0] disp_seg_o,
+    output logic [DISP_DIGITS-1:0] disp_com_o,
+    output logic                   key_valid_o,
+    output logic [            3:0] key_code_o,
+    output logic                   irq_o
 );
 
   // Parameter ranges are the specification's; anything outside fails elaboration.
