@@ -7,7 +7,7 @@ with no host action between keys. The host loads the program image into the prog
 store once, writes its entry address and sets START; from then on the program runs until
 a divide by zero or a reset. Its source ``ucode/calc.pcs`` and its image ``ucode/calc.hex``
 (entry address 0), with the multiply and divide subroutines it calls linked in, are
-described in chapter :doc:`ucode`.
+described in chapter *Shipped micro-programs*.
 
 The calculator behaves the same at every DIGITS from 3 to 16: numbers are the documents'
 three-digit numbers, whatever the register width.
@@ -157,7 +157,7 @@ operation, works out the new state and writes the display with one display opera
 Every key is processed in far less than the shortest time between two accepted keys (a
 key needs 61 scan ticks pressed, at least 61 x 16 clocks at the smallest SCAN_DIV), so no
 key is lost or taken twice, keys pressed while a divide runs included. The display
-write shows from the next digit boundary (chapter :doc:`scan`), so the new display is
+write shows from the next digit boundary (chapter *Keypad, display and scan tick*), so the new display is
 complete on the tube at most four scan ticks after the write.
 
 The top-level calculator test measures, for every accepted key, the clocks from the

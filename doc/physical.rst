@@ -165,7 +165,7 @@ specification and from integer arithmetic in the bench, never from the design:
      - the multiply program from entry 0 (START with IRQ_EN) on 9999999999999999 x
        9999999999999999, 3141592653589793 x 2718281828459045 and 1234567890123456 x 5:
        R1 and R2 hold the low and high halves of the product, R0 and the untouched R3..R7
-       keep their values, the CSR reads PC 4, DONE as the only cause, IRQ_EN, C = 0,
+       keep their values, the CSR reads PC 2, DONE as the only cause, IRQ_EN, C = 0,
        N = 0, Z set exactly when the high half is zero, RUNNING, KEY_AVAIL and
        KEY_OVERRUN clear and a known key code (its reset value is not the
        specification's); the clocks with RUNNING high, timed by ``irq_o``, are at most

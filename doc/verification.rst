@@ -208,21 +208,9 @@ derived from it, ``RESET_OPERAND_SEED`` and ``INITIAL_STATE_OPERAND_SEED``,
 ``OPS_OPERAND_SEED`` and ``COUNTER_OPERAND_SEED``, ``EQUAL_OPERAND_SEED``,
 ``TIMING_OPERAND_SEED``, ``UCODE_OPERAND_SEED``).
 
-Micro-program sources (``ucode/*.pcs``) assemble with ``ucode/pcalc_asm.py``
-(Python standard library) into ``.hex`` images, one word per line from address 0 after a
-generated-file header. One instruction per line::
-
-   [label:] data-op [; CNT counter-op] [; next-op]   // comment
-
-A data op takes its operands as the instruction set lists them (``ADD P, A``, ``TST A``,
-``LDI R1, #5``, ``SHLI R1, R2, #3``, ``DSPS R1, #mask``); registers are ``R0``..``R7`` or
-``.equ`` names. The counter op is ``CNT name``, with ``rs=REG`` for those that read rs and
-``#n`` for LC_IMM and DC_IMM. The next op is ``CONT``, ``BR [cond] target``, ``CALL [cond]
-target``, ``RET [cond]``, ``TW cond target``, ``HALT [cond]`` or ``TRAP [cond]``; a
-target is a label or a number. rs and IMM are shared fields, so two uses must agree.
-Directives: ``.equ NAME value``, ``.org address``, ``.word value`` (a raw word).
-``mul.pcs`` takes A in R0 and Q in R1 and leaves P in R2; ``div.pcs`` takes A in R0 and Q
-in R1 and leaves R in R3.
+The micro-programs the tests run (``ucode/mul.hex``, ``ucode/div.hex``, ``ucode/calc.hex``)
+are the shipped ones; their source form, assembler and calling conventions are in chapter
+*Shipped micro-programs*. The random-program tests build their own programs with ``encode()``.
 
 Bound checkers (``tests/checkers/pcalc_top_bind.sv`` binds them into ``pundit_calc``):
 
@@ -255,6 +243,162 @@ through the sequencer model's register and flag state, not at the display pins (
 tests own the display capture), so that a fault leaves the sign unchanged is not checked
 at the top level; the stack entries below the top one are seen only through the RETs that
 pop them; the W1C clear of KEY_OVERRUN at the top level.
+
+Cycle abort
+-----------
+
+The rule of the host section (no ACK or ERR in a clock after an edge with ``wb_cyc_i``
+low; a program-store read whose CYC is low at E2 is cancelled) is checked in four places.
+The bus-functional model fails any response it samples in a clock after an edge at which
+it drove CYC low, in every test. ``Harness::abort_transfer`` drives one request, holds CYC
+and STB at the accepting edge E1 and at 0, 1 or 2 more edges, then drops CYC (STB dropped
+too, or kept high at that edge), and returns the responses seen while CYC was high. The
+bound checker ``pcalc_wb_checker`` asserts ``!wb_cyc_i |=> !(wb_ack_o | wb_err_o)`` and,
+for a cancelled program-store read, ``$stable(wb_dat_o)`` in the next clock; its model of
+open transfers closes one when CYC falls before the response. The formal master may now
+drop CYC at any clock (with CYC high it still holds STB, ADR, WE, SEL and write DAT until
+the response); the five existing Wishbone properties hold unchanged against it, with the
+same cancel in their model, and two properties are added, each with a concurrent twin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it checks
+   * - ``wishbone_cycle_abort``
+     - halted: program-store read and write, a partial-select program-store write (ERR),
+       register-file read and write (low and high word), CSR read, reads and writes of four
+       unmapped addresses (the writes carry every command, W1C bit and IRQ_EN); running a
+       one-word loop: program-store read and write and register-file write (ERR),
+       register-file read, CSR read, an unmapped write. Each with CYC held 0, 1 and 2 more
+       clocks, STB dropped and kept, and a read straight after the CYC-low edge (E3 for
+       hold 0) or after four idle clocks: the responses the rule allows (none for a
+       program-store read with hold 0; one after one wait state, or two transfers with
+       hold 2, for the rest), none after the CYC-low edge, ``wb_dat_o`` unchanged after a
+       cancelled read, the read after it answered with the right data and wait states, and
+       the whole register file, CSR and program store equal to the state before with only
+       the write's own effect. While running, the loop keeps running at its PC and after
+       STOP the state equals a run with no transfers. Aborted CSR writes (IRQ_EN clear and
+       set, W1C of STOPPED, START, STOP, W1C of KEY_OVERRUN) keep their effect, as the
+       rule says of a one-wait-state write: 268 aborted transfers per width
+
+=================================== =====================================================
+property                            meaning
+=================================== =====================================================
+wb_slave.no_response_after_cyc_low  no ACK or ERR in a clock after an edge with CYC low
+wb_slave.cancelled_read_keeps_data  ``wb_dat_o`` unchanged in the clock after a
+                                    program-store read is cancelled
+=================================== =====================================================
+
+Two twins were restated for the master that may drop CYC: the classic-master twin now
+allows CYC low in place of a held request, and the twin that asks for the program-store
+read ACK two clocks after acceptance needs CYC high at the second edge.
+
+Planted faults: ``wb_ack_o`` from ``pstore_read_pending`` without ``wb_cyc_i`` fails
+no_response_after_cyc_low (and one_response and response_needs_transfer); the read data
+register loaded by ``pstore_read_pending`` without ``wb_cyc_i`` fails
+cancelled_read_keeps_data; both qualified by ``wb_stb_i`` in place of ``wb_cyc_i`` fail
+all four. On the slave before the rule was implemented, ``wishbone_cycle_abort`` at
+DIGITS = 12 fails in its four hold-0 program-store read runs (late ACK, ``wb_dat_o``
+loaded, the read after it answered one clock late) and both checkers' new assertions fire.
+
+Not covered: only a program-store read with hold 0 is a cancel; the other runs show the
+responses the rule leaves in place (for a one-wait-state transfer, holds 1 and 2 are an
+ordinary and a block transfer whose master drops CYC before sampling the last response).
+The STB-for-CYC fault was planted in the formal harness only, not run in simulation.
+
+Calculator tests
+----------------
+
+The calculator program (``ucode/calc.hex``) is tested at the top level, in the top-level
+binary at SCAN_DIV 40, through the ports only: the Wishbone BFM loads the image at address
+0 and writes START with IRQ_EN; from then on keys go in through ``kp_row_o``/``kp_col_i``
+and every display is read from ``disp_com_o``/``disp_seg_o``. The CSR is read only to see a
+halt (``irq_o`` says when) and, at the end, KEY_OVERRUN. A missing or empty image fails
+every test that needs it.
+
+Expected displays come from ``tests/model/calc_model.h``, written from the calculator
+chapter: ACC, B, OP and the mode, one ``key()`` per accepted key, which returns the four
+display codes and whether that key halts with DIV_ZERO. It is width-independent. Keys accepted while
+the program is halted are never given to the model: START discards them, as the chapter
+says, and the directed sequence ``keys_while_halted`` checks that they change nothing. Where
+the chapter leaves room, the model reads it so: B is never negative while typing (FIRST and SECOND are only entered with B = 0 or a digit).
+
+::
+
+   plant (bounce) --kp_col_i--> pundit_calc --disp_com_o/disp_seg_o--> capture
+        ^                            |                                    |
+        |  press, hold, release      | key_valid_o strobe                 | codes per lit period
+        +---- test ----- key code ---+---> calculator model --> expected display
+
+A key is pressed with 0 to 6 scan ticks of bounce, held 0 to 8 ticks after its strobe and
+released with 0 to 4 ticks of bounce (from the plant's seed); contacts change only in the
+middle of a tick period, as in the scan tests. Every strobe is also checked against the
+keypad model (code, and at most 3 clocks after its acceptance edge), and the number of
+strobes must equal the number of keys typed: none lost, none doubled.
+
+Display check. For each key, the digit periods that start after its strobe and no later
+than the next strobe must, from some digit boundary on, all show the model's display, for
+at least one whole frame; before that boundary every period must still show the previous
+display (one display write per key, no intermediate pattern). The time from the
+``key_valid_o`` strobe to that boundary is the calculator chapter's key-to-display time; it
+must be at most 8 scan ticks (320 clocks), and its worst case over the keys that changed
+the display is printed as ``worst_key_to_display``. At SCAN_DIV 40 strobes and boundaries
+both fall just after a tick, so the figure comes in whole ticks. START is checked the same
+way (display ``0``), and so is the blank display after a reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - test
+     - what it checks
+   * - ``calc_model_spec_figures``
+     - no DUT: the model against ``tests/cases/calc_spec_figures.txt``, 28 figures typed in
+       from the chapter (the value table, ``1 2 3 4`` shows 123, ``0 0 7`` shows 7,
+       ``2 x 3 x`` shows 6, ``5 + =`` gives 10, ``2 + 3 = =`` shows 5 then 8, ``100 / 7 =``
+       shows 14, ``-7 / 2 =`` shows -3, ``1 / 2 =`` shows 0, ``999 + 1 =`` and
+       ``-999 - 1 =`` the error pattern, ``7 / 0 =`` the error pattern and DIV_ZERO)
+   * - ``calc_directed``
+     - the 47 sequences of ``tests/cases/calc_directed.txt``, each after a clear key:
+       12 + 34 =, 5 - 9 =, 999 + 1 = (error), 7 / 0 = (error pattern, halted with
+       DIV_ZERO only, then START), divide by zero from a chained ``/`` and from ``/ =``
+       with ACC 0, 0 - 0 =, 2 x 3 x 4 =, 100 / 7 =, a fourth digit, leading zeros, clear in
+       each of FIRST, OP, SECOND, RESULT and ERROR (the test fails if one is missed),
+       repeated equals for each operation (the multiply up to overflow), negative results
+       in chains, negative times and over negative, multiply overflow, the sign of zero
+       results, a replaced operation, keys ignored in ERROR; keys pressed at the strobe of
+       a multiply or divide key, so that their press and bounce overlap its work; knocks
+       (chatter shorter than the debounce window) that must give no key; a reset half the
+       divide's cycle limit after a divide or multiply key's strobe, then START
+   * - ``calc_random_garnet``, ``calc_random_hematite``, ``calc_random_iolite``
+     - 1,000 keys each: digits rich in 9 and 0, operations (subtract weighted), equals,
+       an occasional clear (often in ERROR), knocks, 30 % of operation and equals keys
+       followed by a key pressed at their strobe; a key that would divide by zero is
+       replaced by a digit except up to three times a run, each followed by START
+
+Each test prints ``worst_key_to_display``, the number of keys, overlapped keys, knocks,
+DIV_ZERO halts and resets, and the keys typed in each mode. A disagreement is reported with
+the sequence name (or the random test's name), the last 16 keys, the strobe's clock, the
+expected and the seen display. Each width runs the calculator tests in about 25 to 40
+seconds.
+
+============================ ==============================================================
+seed                         used for
+============================ ==============================================================
+``SEED_EMBER``               initial state and BFM gaps of ``calc_directed``
+``SEED_PLANT_DIRECTED``      bounce and key timing of ``calc_directed`` (XOR DIGITS)
+``SEED_RANDOM_GARNET``,      the random tests: key stream from seed + DIGITS, bounce and
+``SEED_RANDOM_HEMATITE``,    timing from seed XOR DIGITS, initial state and BFM gaps from
+``SEED_RANDOM_IOLITE``       seed XOR ``SEED_FJORD``
+============================ ==============================================================
+
+Not covered: what START does with a key accepted while the program was halted (the chapter
+does not say, so no test presses a key while halted); two keys held at once and rollover;
+SCAN_DIV other than 40, where the key-to-display time would not come in whole ticks; where
+in the program a reset lands (the test only times it from the strobe); that the error
+pattern of a divide by zero is written before the halt rather than only shown after it.
 
 Keypad, display and tick tests
 ------------------------------
@@ -522,8 +666,8 @@ operation is covered. Properties are checked outside reset, as ``disable iff (rs
 harness     free inputs and assumptions                                             parameters
 =========== ======================================================================= ==========
 wb_slave    the bus, RUNNING, PC, causes, flags, store, register-file and key read  none
-            data; assumed: a classic master holds CYC, STB, ADR, WE and SEL (and
-            DAT on a write) unchanged from the strobe through its response
+            data; assumed: the master may drop CYC at any clock; with CYC high it
+            holds STB, ADR, WE and SEL (and DAT on a write) until the response
 useq        host commands, the instruction word (any program), the execute unit's   DIGITS 12
             operand checks, forwarded flags and X negative, KEY_AVAIL; nothing
             assumed
@@ -533,6 +677,10 @@ display     the tick (any clock), display writes; nothing assumed               
 scan_tick   no inputs but reset                                                     SCAN_DIV
                                                                                     16, 3686,
                                                                                     1048575
+alu         every input, all 16 operation codes; nothing assumed ("inputs are BCD"  DIGITS 3,
+            guards the equivalence properties)                                      16
+exec        the sequencer side of issue_if, RUNNING, the key code, the host port;   DIGITS 3,
+            five assumptions, listed under the execute stage proof below            4, 12
 =========== ======================================================================= ==========
 
 Free inputs make each proof hold for more than the block can do (commands in any run state,
@@ -597,6 +745,151 @@ no proof, as the useq harness has no register file: the read ports carry the D
 instruction's RD and RS fields, and an operand whose register-file value has a digit over 9
 within DIGITS never issues unless X writes that register in the same clock (forwarding),
 whatever the execute unit's bad flags say.
+
+Arithmetic unit proof
+~~~~~~~~~~~~~~~~~~~~~
+
+``tests/formal/alu.sby`` proves ``pcalc_alu`` equal to a ripple-carry reference at
+DIGITS = 3 and 16. The reference is ``tests/checkers/pcalc_alu_ripple_ref.sv``. It is written
+from this specification and from the listings' adder/subtractor (section 5-1), not from the
+RTL: one BCD digit adder per digit (a 4-bit add, plus six on a carry out or a sum over nine),
+with the carry rippling from digit to digit. Subtraction adds the 9's complement of the
+subtrahend with a carry-in of one. A negative result takes the listings' correction: the low
+digit through a digit adder with one added, the other digits 9's-complemented. One
+difference, named in the file, is that the reference ripples the low digit's carry on
+through the upper digits, as this block does. The listings drop that carry, so 100 - 200
+gives minus 090 there. NINES, TENS, PASS, SHL and SHR come from the operation table. TENS
+is written digit by digit: zeros stay zero up to the lowest non-zero digit d, which becomes
+10 - d, and every digit above it is 9's-complemented. Codes outside the table behave as
+PASS.
+
+The harness (``pcalc_formal_alu_top.sv``, ``pcalc_formal_alu_props.sv``) leaves every input
+free, all 16 operation codes included. Nothing is assumed: "inputs are BCD" is a guard in
+each equivalence property, not an assumption. So the properties that must hold for any input
+are proved for any input: the bad flags, and the invariants of ``pcalc_alu_checker``, which
+the harness also states as immediate assertions.
+
+============================= ==================================================================
+property (``d3_``, ``d16_``)  meaning
+============================= ==================================================================
+eq_result, eq_x               result_o and x_o equal the reference, for BCD a, b, X, digit_in
+eq_sign, eq_formatted         sign_o, and formatted_o = {reference sign, reference result}
+eq_carry, eq_zero,            C, Z and N equal the reference
+eq_negative
+eq_a_bad, eq_b_bad            a_bad_o, b_bad_o equal the reference, for any input
+chk_result_bcd, chk_x_bcd     the result and x_o are BCD when the inputs are
+chk_sign_legal                sign_o is 0000, 0001 or 1110, for any input
+chk_not_carry_and_negative    C and N never both set, for any input
+chk_formatted                 formatted_o = {sign_o, result_o}, for any input
+chk_zero                      Z equals (result_o = 0), for BCD inputs
+chk_a_bad, chk_b_bad          the bad flags match the operands' digits, for any input
+============================= ==================================================================
+
+Each of the 34 tasks uses ``mode prove`` with ``abc pdr``. The unit is combinational, so
+each property is decided in the first frame. One d16 task takes about 11 s, and the whole
+file takes about 30 s with four tasks at a time.
+
+``chk_zero`` holds for BCD inputs only. With a non-BCD operand Z can disagree with the
+result (at DIGITS = 3, SUB with a = 0FE hex and b = 164 gives result 000 with Z = 0): the
+adder's digit signals mean nothing for such an operand, which faults in D, so its flags
+never commit. The proof found this case; the checker and the property are guarded by
+"inputs are BCD" for Z, as for the result.
+
+The reference checker ``tests/checkers/pcalc_alu_ref_checker.sv``, bound into every
+``pcalc_alu`` by ``pcalc_alu_ref_bind.sv``, runs the same reference module in simulation.
+It compares every output on every settled time step, with the same BCD guard. The unit has
+no clock, so these are deferred immediate assertions (``assert final``), not concurrent
+ones. Every top-level build and every ``test-alu`` build includes it.
+
+Planted faults, one line each, in a copy of the RTL outside the repository:
+
+================================================ ==================================================
+fault                                            caught by
+================================================ ==================================================
+add-six on a sum over 10 instead of over 9       eq_result, eq_x, eq_carry, eq_negative, eq_sign,
+(``pcalc_alu_digit``)                            eq_zero, eq_formatted, chk_result_bcd, both widths;
+                                                 the reference checker (999 + 001)
+negative correction drops the low digit's        eq_result, eq_formatted, both widths; the
+carry, as the listings do (``pcalc_alu``)        reference checker in the ALU bench and in the
+                                                 DIGITS = 12 top-level ``arithmetic_corner_cases``
+                                                 (100 - 200 gives minus 090)
+SUBX sign from the D-digit group instead of      eq_result, eq_x, eq_negative, eq_sign,
+D + 1 (``pcalc_alu``)                            eq_formatted, both widths
+prefix propagate combined with OR instead of     eq_result, eq_x, eq_carry, eq_negative, eq_sign,
+AND (``pcalc_alu_prefix``)                       eq_formatted, both widths
+================================================ ==================================================
+
+Not covered: the proof covers the unit alone, not how the execute unit decodes operations
+for it or commits its results. DIGITS 4 to 15 are checked only in simulation. Z, the results
+and x_o for non-BCD inputs are not compared, because they are unspecified.
+
+Execute stage and register file proof
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tests/formal/exec.sby`` proves ``pcalc_exec`` (with the real ``pcalc_alu``) and
+``pcalc_regfile`` together at DIGITS = 3, 4 and 12, one task per property and width
+(``exec.<property>_d<W>``, abc pdr, 300 s per task). Free inputs: the sequencer side of
+``pcalc_issue_if`` (any instruction stream), RUNNING, the key code and every
+``pcalc_rf_host_if`` signal. A refused host write is the write strobe low while index, half,
+lanes and data show the request, as the slave drives them. The harness keeps a shadow
+register file written only from what the interfaces commit: X write port A (rd), port B (rs,
+the second word of SLD and SRD) and accepted host writes, one digit at a time as the address
+map places them (half 0 digits 7..0, half 1 digits 15..8, lane *n* digits 2n+1..2n, digits at
+or above DIGITS dropped). Storage is not reset, so a shadow digit counts as known only once a
+write names it; only known digits are compared, and reset forgets them.
+
+::
+
+   issue_if (free) --> pcalc_exec --rf_if--> pcalc_regfile <--rf_host_if (free)
+                          |   rd_seen, rs_seen    |  read ports, host rdata
+                          v                       v
+                   shadow file: X ports A, B + accepted host writes --> properties
+
+================ ==========================================================================
+property         meaning
+================ ==========================================================================
+fwd_rd           in a valid D while running, ``rd_seen`` (the rd value loaded into X) is the
+                 shadow's rd after the X instruction's writes, for every pairing of rd and
+                 rs with the two write ports
+fwd_rs           the same for ``rs_seen``
+rs_digits        ``d_rs_digit0`` and ``d_rs_digit1`` (DC loads) are rs's digits 0 and 1
+rd_bcd_check     ``d_rd_bad`` is never set for a forwarded rd, is set when a known
+                 register-file digit is over 9, and clear for a fully known BCD word
+rs_bcd_check     the same for ``d_rs_bad``
+host_refused     after a clock with no accepted host write, both read ports and the host
+                 read port (digits at or above DIGITS as 0) show the shadow
+host_accepted    the same after an accepted host write: exactly its selected digits changed
+================ ==========================================================================
+
+Assumed, each proved elsewhere or stated by the pipeline section: the first clock is in
+reset; an issue comes only from a valid D instruction while running (``useq.no_issue_halted``);
+no SLD or SRD with rd equal to rs issues (``useq.no_issue_double_shift_same``); RUNNING stays
+high while an instruction is in X; a host register write only while halted (the ERR rules).
+The proof uses ``rd_seen`` and ``rs_seen`` in ``pcalc_exec`` besides the interfaces.
+``tests/checkers/pcalc_exec_formal_twins.sv``, bound into ``pundit_calc`` by
+``pcalc_exec_formal_twins_bind.sv``, holds the same shadow and the seven properties as
+concurrent assertions, and asserts the four assumptions on the real block, so every
+top-level test checks them.
+
+Faults planted one at a time in copies of the RTL, each run against all 21 tasks:
+
+=============================================== ===========================================
+fault                                           tasks that fail
+=============================================== ===========================================
+rd takes port B's data when port A matches      fwd_rd at 3, 4, 12
+rs matched against port B with rd's index       fwd_rs, rs_digits, rs_bcd_check at 3, 4, 12
+rd check not masked when port B forwards        rd_bcd_check at 3, 4, 12
+host half boundary at digit 2 instead of 8      every task but rs_digits, at 3, 4, 12
+host digits written without the write strobe    all 21, host_refused included
+high host half written inverted                 every task but rs_digits, at 12 only
+=============================================== ===========================================
+
+The last line is why DIGITS = 12 is proved: below nine digits the high half has no
+storage. Each of the twins' rd and host properties fired in the DIGITS = 12 top-level test
+on a copy with the first or fourth fault. A cover run (smtbmc, not part of the target)
+reaches every forwarding case with rd and rs fully known: A to rd and B to rs, A to rs and
+B to rd, rd equal to rs written by A or by B, both ports writing other registers, and
+neither.
 
 Coverage
 --------

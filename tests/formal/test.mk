@@ -1,5 +1,5 @@
-# formal: SymbiYosys proofs of the Wishbone slave, sequencer, keypad, display and scan tick
-# control properties, one sby task per property, abc pdr (unbounded). Not part of TESTS.
+# formal: SymbiYosys proofs of the Wishbone slave, sequencer, arithmetic unit, execute stage
+# with register file, keypad, display and scan tick: one sby task per property, abc pdr (unbounded).
 FORMAL_BUILD := $(BUILD)/formal
 # One sby file per unit; every one in this folder runs.
 FORMAL_UNITS := $(sort $(basename $(notdir $(wildcard tests/formal/*.sby))))

@@ -21,14 +21,23 @@ keyboard scan and display circuits*; they are not part of this repository.
   START to irq_o, `make test-top`), in the listings' result format, with true decimal
   results for negative multiples of ten (see `doc/alu.rst`).
 - The sequencer issues one instruction per clock with no bubble on taken branches, and
-  the multiply and divide micro-programs in `ucode/` meet their budgets. Worst cases
-  seen by `make test-top`: multiply 164 cycles at DIGITS = 16 (limit 10*DIGITS+8 = 168),
-  divide 199 (limit 12*DIGITS+8 = 200).
+  the shipped multiply and divide subroutines in `ucode/` meet their budgets run from
+  their standalone images (START to halt). Worst cases seen by `make test-top`:
+  multiply 36, 126 and 166 cycles at DIGITS 3, 12 and 16 (limits 10*DIGITS+8 = 38, 128,
+  168), divide 44, 152 and 200 (limits 12*DIGITS+8 = 44, 152, 200).
+- The calculator program (`ucode/calc.hex`, 98 words, one image for DIGITS 3 to 16) runs
+  the keypad, the arithmetic and the display with no host action between keys, as
+  `doc/calculator.rst` specifies: three-digit signed numbers, chained operations,
+  repeated equals, an error pattern for results beyond 999 and for divide by zero (then
+  a DIV_ZERO halt). `make test-top` presses keys with bounce through the ports and checks
+  every display against a model of the specification; worst key to new display 80
+  clocks at DIGITS 3 and 120 at 12 and 16 (SCAN_DIV 40: two and three scan ticks).
 - Each display digit is lit for exactly SCAN_DIV clocks, and a press held past 61 ticks
   gives exactly one key (`make test-scan` prints the measured figures).
 - Faults halt with their own cause and nothing committed: non-BCD operand (INVALID),
   undefined encoding (BAD_OPCODE), taken TRAP (DIV_ZERO). Wishbone ERR answers every
-  refused access with no side effect.
+  refused access with no side effect; a master that drops CYC gets no response after it
+  (a pending program-store read is cancelled).
 - `make coverage`: 100% of the RTL's Verilator line and branch points (526 lines, 134
   branches, no point excluded; the package, interfaces, prefix tree and top level have no
   points) and all 90 cover points of the test plan.
@@ -83,15 +92,11 @@ Outside the per-landing checks: `make pnr` (OpenROAD flow scripts in `$FLOW_HOME
 
 - Program-store reads take two wait states, not one: `wb_dat_o` comes from a flop and the
   one-port RAM returns data the clock after its address.
-- The Wishbone slave assumes a classic master that holds its request until the response:
-  a master that drops CYC during a program-store read still receives its ACK.
 - Coverage counts Verilator's line and branch points only (statements in procedural
   blocks and the arms of if, case and ?:); continuous assignments without a ?: and toggle
   or expression coverage are not measured.
 - The formal proofs are per unit: the program store, execute stage, register file and
   arithmetic unit have none, and the tick and RUNNING are free inputs in the proofs of the
   units they feed.
-- The one draw of mutant lines put none in the keypad, scan tick, register file or
-  program store.
 - The keypad plant is ideal: ghost keys of the switch matrix and synchronizer
   metastability are not modelled.
