@@ -404,9 +404,9 @@ Units and interfaces
 
 One module per file under ``rtl/norm/``; ``rtl/norm/files.f`` lists them in compile
 order. The five stage units hold the pipeline ranks and talk through the four stage
-interfaces; each stage instantiates its combinational leaf units, which have flat ports
-(as ``pcalc_alu`` does inside ``pcalc_exec``). The top ``pundit_norm`` has flat ports,
-checks the parameters and instantiates the stages.
+interfaces; each stage instantiates its combinational leaf units and reaches each one
+through an interface of its own (the eight unit interfaces below). The top
+``pundit_norm`` has flat ports, checks the parameters and instantiates the stages.
 
 .. list-table::
    :header-rows: 1
@@ -458,6 +458,21 @@ checks the parameters and instantiates the stages.
    * - pnorm_range
      - rtl/norm/pnorm_range.sv
      - leaf: EMIN and EMAX checks
+   * - pnorm_op_if, pnorm_lz_if, pnorm_sh_if, pnorm_rnd_if
+     - rtl/norm/pnorm_op_if.sv, ``_lz_if``, ``_sh_if``, ``_rnd_if``
+     - stage interfaces: rank 1 to stage A, A to B, B to C, C to D
+   * - pnorm_lzc_if
+     - rtl/norm/pnorm_lzc_if.sv
+     - unit interface: stage A to pnorm_lzc
+   * - pnorm_shift_if, pnorm_plan_if
+     - rtl/norm/pnorm_shift_if.sv, ``_plan_if``
+     - unit interfaces: stage B to pnorm_shift and to pnorm_plan
+   * - pnorm_round_if, pnorm_incr_if
+     - rtl/norm/pnorm_round_if.sv, ``_incr_if``
+     - unit interfaces: stage C to pnorm_round and to pnorm_incr
+   * - pnorm_renorm_if, pnorm_format_if, pnorm_range_if
+     - rtl/norm/pnorm_renorm_if.sv, ``_format_if``, ``_range_if``
+     - unit interfaces: stage D to pnorm_renorm, pnorm_format and pnorm_range
 
 Stage interfaces
 ~~~~~~~~~~~~~~~~
@@ -580,27 +595,63 @@ Stage units take ``clk_i`` and ``rst_i``; leaves are combinational.
        ``out_valid_o``, ``out_sign_o``, ``out_coef_o``, ``out_exp_o``, ``out_point_o``,
        ``out_tag_o``, ``out_flags_o``
    * - pnorm_lzc
-     - DIGITS; ``coef_i[4*DIGITS-1:0]``, ``count_o[$clog2(DIGITS+1)-1:0]``, ``zero_o``
+     - DIGITS; ``pnorm_lzc_if.unit lzc``
    * - pnorm_shift
-     - IN_DIGITS, OUT_DIGITS; ``coef_i``, ``amount_i[LZC_W-1:0]``, ``window_o``,
-       ``round_digit_o[3:0]``, ``sticky_o``
+     - IN_DIGITS, OUT_DIGITS; ``pnorm_shift_if.unit shift``
    * - pnorm_plan
-     - IN_DIGITS, OUT_DIGITS, EXP_W; ``exp_i``, ``lzc_i``, ``fmt_i``, ``prec_i``,
-       ``keep_o``, ``below_o``, ``nofit_o``, ``exp_adj_o[XEXP_W-1:0]``
+     - IN_DIGITS, OUT_DIGITS, EXP_W; ``pnorm_plan_if.unit plan``
    * - pnorm_round
-     - OUT_DIGITS; ``window_i``, ``round_digit_i``, ``sticky_i``, ``keep_i``, ``below_i``,
-       ``sign_i``, ``rnd_i``, ``skip_o[OUT_DIGITS-1:0]``, ``round_up_o``, ``inexact_o``
+     - OUT_DIGITS; ``pnorm_round_if.unit round``
    * - pnorm_incr
-     - DIGITS; ``digits_i[4*DIGITS-1:0]``, ``skip_i[DIGITS-1:0]``, ``inc_i``,
-       ``digits_o``, ``carry_o``
+     - DIGITS; ``pnorm_incr_if.unit incr``
    * - pnorm_renorm
-     - OUT_DIGITS, EXP_W; ``digits_i``, ``carry_i``, ``exp_adj_i``, ``coef_o``,
-       ``exp_adj_o``
+     - OUT_DIGITS, EXP_W; ``pnorm_renorm_if.unit renorm``
    * - pnorm_format
-     - OUT_DIGITS, EXP_W; ``fmt_i``, ``nofit_i``, ``keep_full_i``, ``carry_i``,
-       ``exp_adj_i``, ``fallback_o``, ``point_o[5:0]``, ``exp_o[XEXP_W-1:0]``
+     - EXP_W; ``pnorm_format_if.unit format``
    * - pnorm_range
-     - EXP_W, EMIN, EMAX; ``exp_adj_i``, ``overflow_o``, ``underflow_o``
+     - EXP_W, EMIN, EMAX; ``pnorm_range_if.unit range``
+
+Unit interfaces
+~~~~~~~~~~~~~~~
+
+Each unit interface has modports ``stage`` (the stage that owns the unit: drives the
+inputs, reads the results), ``unit`` (the leaf) and ``monitor`` (all inputs, for checkers
+and unit testbenches). Its instance in the stage is named after the unit: ``lzc_bus`` in
+stage A, ``shift_bus`` and ``plan_bus`` in stage B, ``round_bus`` and ``incr_bus`` in
+stage C, ``renorm_bus``, ``format_bus`` and ``range_bus`` in stage D. Signals are listed
+as to the unit, then from it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - interface (parameters)
+     - to the unit
+     - from the unit
+   * - pnorm_lzc_if (DIGITS)
+     - coef[4*DIGITS-1:0]
+     - count[$clog2(DIGITS+1)-1:0], zero
+   * - pnorm_shift_if (IN_DIGITS, OUT_DIGITS)
+     - coef[4*IN_DIGITS-1:0], amount[LZC_W-1:0]
+     - window[4*OUT_DIGITS-1:0], round_digit[3:0], sticky
+   * - pnorm_plan_if (IN_DIGITS, OUT_DIGITS, EXP_W)
+     - exp[EXP_W-1:0], lzc[LZC_W-1:0], fmt, prec[4:0]
+     - keep[KEEP_W-1:0], below, nofit, exp_adj[XEXP_W-1:0]
+   * - pnorm_round_if (OUT_DIGITS)
+     - window, round_digit, sticky, keep, below, sign, rnd
+     - skip[OUT_DIGITS-1:0], round_up, inexact
+   * - pnorm_incr_if (DIGITS)
+     - digits[4*DIGITS-1:0], skip[DIGITS-1:0], inc
+     - result[4*DIGITS-1:0], carry
+   * - pnorm_renorm_if (OUT_DIGITS, EXP_W)
+     - digits, carry, exp_adj[XEXP_W-1:0] (before rounding)
+     - coef[4*OUT_DIGITS-1:0], exp_rounded[XEXP_W-1:0] (e after rounding)
+   * - pnorm_format_if (EXP_W)
+     - fmt, nofit, keep_full, carry, exp_adj[XEXP_W-1:0] (before rounding)
+     - fallback, point[5:0] (P), exp_shown[EXP_W-1:0] (X, truncated to EXP_W bits)
+   * - pnorm_range_if (EXP_W)
+     - exp_rounded[XEXP_W-1:0] (e after rounding)
+     - overflow, underflow
 
 Datapath
 --------
@@ -867,3 +918,33 @@ run times) are filled in when the tests exist.
      - latency, throughput and capacity measured at the top level; lint and elab at the
        parameter corners; layout at IN_DIGITS 32 and OUT_DIGITS 16 with no negative
        slack at 400 MHz
+
+Physical
+--------
+
+``make pnr-norm`` runs the stock OpenROAD flow scripts on ``flow/norm/config.mk`` and
+``flow/norm/constraint.sdc`` in ``$(BUILD)/pnr-norm``, at IN_DIGITS 32 and OUT_DIGITS 16
+(the widest count, shift and increment) and the other parameters at their defaults. It
+runs outside the per-landing checks. One clock ``clk_i`` at 400 MHz (2500 ps); every
+other port, ``rst_i`` included, has a 500 ps input or output delay, as pundit_calc's
+ports have. Setup is checked at the slow corner (WC) and hold at the fast corner (BC).
+The core is square and sized for 40 % cell utilisation, with a placement density of
+0.55; there is no macro and no timing exception.
+
+Figures of the run on the RTL described here:
+
+================================ =============================================
+figure                           result
+================================ =============================================
+setup, WC, worst slack           +1330 ps (out_ready_i through the ready chain
+                                 to the skid entry's enables); TNS 0
+setup, WC, register to register  +1375 ps (rank 2's lzc to rank 3's keep)
+hold, BC, worst slack            +49.6 ps; TNS 0
+standard cells                   5834 (779 flops, 391 tap cells), 738 um²
+die, core                        46.3 um square, 1779 um² core; 41.5 % used
+routing                          5567 nets, every one routed; 0 DRC
+                                 violations, 0 antenna violations
+================================ =============================================
+
+The slack leaves room: the deepest stage takes about half of the cycle at the slow
+corner. The synthesized netlist has not been run in a gate-level simulation.
