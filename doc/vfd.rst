@@ -800,3 +800,49 @@ Bound checkers assert at every clock: ``grid_o`` has at most one bit set; ``anod
 when ``grid_o`` is 0; never ``fil_a_o & fil_b_o``; ``pattern_load`` and ``lit_next`` never
 high together; the anode pattern register does not change while a grid is on; the front
 bank changes only at a boundary edge; one response per accepted request.
+
+Physical
+--------
+
+``make pnr-vfd`` takes the block through the stock OpenROAD flow scripts on ASAP7 with
+``flow/vfd/config.mk`` and ``flow/vfd/constraint.sdc``, in ``build/pnr-vfd``. Like pundit_calc's
+``make pnr`` it is not one of the per-landing checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - setting
+     - value
+   * - configuration
+     - GRIDS = 16 (``PVFD_GRIDS``): the widest decoder, bank muxes and grid outputs
+   * - clock
+     - ``clk_i``, 2500 ps (400 MHz); setup at the slow corner WC, hold at the fast corner BC
+   * - port delays
+     - 500 ps (a fifth of the period) on every input but the clock, reset included, and on
+       every output; no timing exceptions
+   * - synthesis
+     - slang front end, ``-noabc``, the platform's adder map emptied, as for pundit_calc
+   * - floorplan
+     - standard cells only (the display memory is 320 flops); a square core at 40%
+       utilisation of the synthesized area, placement density 0.6
+
+One run, on the RTL as it stands, to the end. Figures from the flow's final reports, with
+extracted parasitics:
+
+============================== ==============================================
+figure                         value
+============================== ==============================================
+worst setup slack, WC          +1099 ps (minimum period 1401 ps, 714 MHz)
+worst hold slack, BC           +45 ps
+setup and hold violations      0 and 0
+router DRC violations          0 after the last iteration
+antenna violations             0
+nets routed                    5,843 of 5,843 (global and detailed route)
+standard cells                 6,222, 759 um^2 at 41% of a 1,852 um^2 core
+============================== ==============================================
+
+The worst setup path starts at the front-bank select and ends at the anode pattern
+register: the bank mux over every entry, the leading-zero chain and the grid's entry
+select. The worst hold path is the anode pattern register to the ``anode_o`` flop.
+Not yet run: a layout at GRIDS = 2 or 12, and a gate-level simulation of the netlist.
