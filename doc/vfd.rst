@@ -801,6 +801,126 @@ when ``grid_o`` is 0; never ``fil_a_o & fil_b_o``; ``pattern_load`` and ``lit_ne
 high together; the anode pattern register does not change while a grid is on; the front
 bank changes only at a boundary edge; one response per accepted request.
 
+Verification
+------------
+
+``make test-vfd`` builds ``pundit_vfd`` at GRIDS = 2, 12 and 16 with every bound checker,
+assertions on (``--assert``) and random initial state (``--x-initial unique``), and runs
+every test on each build with ``+verilator+rand+reset+2`` and the test's named seed. Each
+test prints ``PASS vfd.NAME GRIDS=N`` with its measured figures, or ``FAIL`` with the first
+failures; the target exits non-zero on any failure.
+
+::
+
+   wb_* ──► BFM ──────────► pundit_vfd ──► grid_o, anode_o, fil_a_o, fil_b_o ──► tube capture
+             │ same inputs,                 irq_o, wb_ack_o, wb_err_o, wb_dat_o
+             ▼ every edge                              │
+        reference model ──── every output, every clock ┘ compared
+
+* Harness (``tests/vfd/vfd_harness.*``): a Wishbone B4 classic bus-functional model that
+  checks one response per strobe, exactly one wait state, ACK and ERR exclusive, read data
+  0 with ERR and the cycle-abort rule; idle clocks drive random requests with CYC or STB
+  alone. A bound assertion that fires is a test failure.
+* Reference model (``tests/vfd/vfd_model.*``): this chapter's cycle model, register map,
+  refusal rules, decoder with leading-zero blanking and filament driver, written from this
+  chapter only. It takes every edge with the inputs the BFM drove, and all eight outputs
+  are compared with it in every clock from the first reset edge on.
+* Tube capture (``tests/vfd/tube_capture.*``): rebuilds what a viewer sees from the ports:
+  lit periods (grid, first clock, length, anodes), the dark gap before each, frames as text
+  (grid GRIDS-1 at the left, ``_`` for a dark digit, ``.`` and ``,`` for DP and comma), the
+  frame period, and each filament leg's pulses with the dead time before them. It flags two
+  grids on, anodes with no grid, anodes changing while a grid is on, a grid following
+  another with no dark clock, and grids out of order.
+
+Timing tests compare the capture with this chapter's formulas (grid k on from B*P clocks
+after its slot's first edge, for ON*P clocks), not with the model, so each feature is
+checked twice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - tests
+     - checks
+   * - reset_words, register_readback, status_fields
+     - every reset word, also after a reset in operation; walking ones and random words
+       in every writable field, unlisted bits 0; BACK and FRONT around a swap; COMMAND
+       reads 0; STATUS in the accepting clock (through the model), every GRID value seen
+   * - refused_accesses
+     - every kind of refusal of the list, idle and while scanning with the filament on:
+       ERR, data 0, and every readable word and both banks unchanged; the legal edges of
+       each rule acknowledged
+   * - bus_rules
+     - back-to-back block writes and reads (a refused one in the middle), one transfer
+       per two clocks; CYC dropped in the response clock with STB kept or not: the
+       write stands, no response follows
+   * - brightness, blanking, scan_reset_figures, scan_extremes
+     - BRIGHT 0 (never on), 1, 63, S-B-1, S-B and 4,095 (clamped); B = 1 .. 200; the reset
+       timing; P = 2, B = 1, S = 65; S = 4,095 with B = 1 and B = 4,031; P = 65,536
+   * - take_effect_at_boundary, lzb_takes_effect_at_boundary
+     - PRESCALE, SLOT, BRIGHT and LZB_EN written in a frame, one edge before its
+       boundary, at it and one after: each frame follows the writes accepted before its
+       first edge
+   * - enable_disable
+     - disable at random clocks: nothing lit from the edge after the accepting one; each
+       enable starts slot 0 with its blanking; setting SCAN_EN again changes nothing
+   * - character_codes, raw_patterns
+     - codes 0x00 .. 0x1F in every grid with each DP and comma combination, against the
+       character table; all 512 raw patterns with LZB_EN 0 and 1
+   * - leading_zero_examples, leading_zero_random
+     - this chapter's examples (GRIDS 12 and 16 with leading zeros added; GRIDS 2 has
+       two-grid cases of the same rules), read as text; 60 random contents against the
+       model's decoder
+   * - swap_every_phase, swap_pending_refusals, swap_while_disabled
+     - a SWAP accepted at every clock of a frame (GRIDS 2) or of its first and last slot
+       and 64 random ones: the swap lands on the next frame edge, FRONT flips, and every
+       frame shows one bank only; refusals while pending; the swap one edge after the
+       command while idle, with ``irq_o`` one clock after the cause
+   * - filament_timing, filament_change_at_period, filament_off_on
+     - H, D from (2, 1) to (65,535, 65,534): rise times, H - D high, D dead before every
+       rise; FIL_TIME at the next period; clear at random clocks, quick off-on
+   * - interrupts
+     - FRAME and SWAP causes, per-cause enables, write-one-to-clear, a clear at a frame's
+       first edge losing to the set, ``irq_o`` one clock after cause or enable
+   * - reset_in_operation
+     - reset of one to three clocks with a grid on, a swap pending and the filament
+       running: every output 0 after each reset edge, the reset state after
+   * - random_quartz, random_saffron, random_tundra
+     - 400,000 clocks of random contents, settings, swaps, enables, resets and any access
+       at all, against the model every clock; equal on-times in every whole frame
+
+Bound checkers, in test builds only:
+
+========================= =====================================================================
+checker                   asserts
+========================= =====================================================================
+``pcom_wb_checker``       (``tests/common/checkers/``, for every block with ``pcom_wb_front``):
+                          ``req`` as the bus defines it; one response per request, in the next
+                          clock, none without one; ERR exactly for ``refuse``; ``wb_dat_o`` as
+                          loaded and held; no response after an edge with CYC low; reset
+``pvfd_port_checker``     at most one grid; no anode without a grid; anodes stable while a
+                          grid is on; grids switch only through a dark clock; filament legs
+                          never both high, never one the clock after the other; outputs 0
+                          after a reset edge
+``pvfd_scan_checker``     ``pattern_load`` and ``lit_next`` exclusive; the load in a dark clock;
+                          ``lit_next`` is the next clock's grid; the lit grid is ``grid_idx``;
+                          swap and frame start only at a boundary; front bank and FRONT change
+                          only at a swap; active copies legal and changed only at a boundary
+========================= =====================================================================
+
+Measured at every GRIDS: reset timing on-time 28,800 clocks, dark gap between grids 3,200,
+frame 64,000 / 384,000 / 512,000 clocks at GRIDS 2 / 12 / 16; at P = 3, S = 100, B = 10
+on-times 0, 3, 189, 267, 270 and 270 clocks for BRIGHT 0, 1, 63, 89, 90 and 4,095;
+filament at reset values period 20,000 clocks, each leg high 9,800, dead time 200.
+
+Ten one-line faults planted in copies of the RTL (GRIDS = 12) were each caught by the
+tests of their feature, also with the model comparison switched off: the anode register
+loading while lit, a swap without a boundary, leg A overlapping leg B, no dead time before
+leg B, the on-time clamp one short, blanking ignoring the entries to the left, BACK writes
+allowed while pending, refused writes taking effect, active copies loaded every clock, and
+a clear winning over a set. Not run for this block yet: coverage, formal proofs and the mutant
+table.
+
 Physical
 --------
 
