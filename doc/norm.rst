@@ -919,6 +919,147 @@ run times) are filled in when the tests exist.
        parameter corners; layout at IN_DIGITS 32 and OUT_DIGITS 16 with no negative
        slack at 400 MHz
 
+Verification
+------------
+
+``make test-norm`` checks the block at its top level. Expected values come from two
+implementations written from this chapter, never from the RTL: the vector generator
+``tests/cases/gen_norm_vectors.py``, which computes every result with Python's ``decimal``
+(``Context.plus`` for SCI, ENG and the fallback, ``quantize`` for FIX, in the five rounding
+modes) as in the reference computation section, and the C++ reference model
+``tests/norm/norm_model.cpp``, which rounds the significant digits at their places and
+applies the flagged results in their order. Neither shares the datapath's structure
+(shift, window, sticky, prefix tree).
+
+::
+
+   gen_norm_vectors.py ──► tests/cases/norm_<set>.txt ──┬──► model_selftest (C++ model)
+     decimal, chapter examples                          └──► Vpundit_norm <set>
+   norm_model.cpp ───────────► scoreboard ◄── random, non-BCD, reset, timing tests
+   tests/norm/checkers/ ── bound into pundit_norm in every test build
+
+Parameter sets
+~~~~~~~~~~~~~~
+
+=========== ========= ========== ===== ===== ===== ================================
+set         IN_DIGITS OUT_DIGITS EXP_W EMIN  EMAX  why
+=========== ========= ========== ===== ===== ===== ================================
+d24         24        12         10    -99   99    the defaults
+d32_16      32        16         10    -99   99    the widest, the layout's set
+d4_3        4         3          10    -99   99    the narrowest
+d4_3_e6     4         3          6     -30   31    the narrowest exponent: EMIN and
+                                                   EMAX next to the field's ends
+d4_16       4         16         10    -99   99    fewer input than output digits
+=========== ========= ========== ===== ===== ===== ================================
+
+TAG_W is 8 in every set. Each set is one Verilator binary built with ``--assert`` and
+``--x-initial unique``; every test makes its own model instance, seeded from the test's
+named seed for ``+verilator+rand+reset+2``, and starts in reset.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - test
+     - what it checks
+   * - vectors_examples, vectors_<set>
+     - the generator agrees with every worked example of this chapter (typed in with
+       their K, P, X and flags); ``--check`` fails when a committed file differs from
+       what the generator writes
+   * - model_vectors
+     - the C++ model against every line of every vector file, without the RTL
+   * - vectors
+     - the set's file through the block at full rate, every field and flag compared:
+       ties after odd and even digits and with a sticky digit at every distance, in
+       every mode and both signs; runs of nines at every kept count; FIX at k = -1, 0,
+       OUT_DIGITS - 1, OUT_DIGITS and OUT_DIGITS + 1; EMIN, EMAX and one past, directly
+       and by rounding; the extreme input exponents; zero with any exponent; every
+       precision code in every format code; reserved codes; a non-BCD nibble in every
+       position; the chapter's examples (d24)
+   * - random_quartz, _garnet, _onyx, _topaz
+     - 15,000 operands each against the model, weighted to the hard cases above, under
+       four traffic patterns: full rate; random valid and ready; bursts of stall and
+       flow; a sink that raises ready only after out_valid_o and a source that swaps
+       the operand it offers before it is taken. Fields are random whenever
+       in_valid_i is low
+   * - invalid
+     - each nibble value 10 .. 15 in each digit position, in a zero and in a random
+       coefficient, each after a valid operand, under random traffic
+   * - reset
+     - 300 resets of one to three edges at random points of a random stream, most with
+       results in flight or held
+   * - timing
+     - latency into an idle block and over a full-rate stream, results on consecutive
+       clocks, capacity under back-pressure, no bubble when out_ready_i returns, and
+       the ten-clock handshake diagram of this chapter row by row
+
+In every test the bench also checks, every clock, in_ready_o and out_valid_o against a
+cycle model of the five ranks and the skid entry (the ready equations of the handshake
+section), every result against the scoreboard in acceptance order (tag included), every
+out_* field unchanged while held, and every out_* field zero from reset to the first
+result.
+
+Bound checkers
+~~~~~~~~~~~~~~
+
+``tests/norm/checkers/pnorm_checker_bind.sv`` binds three checkers to the top's ports
+with the block's parameters.
+
+======================= ===============================================================
+checker                 properties
+======================= ===============================================================
+handshake               out_valid_o held and every out_* field stable until taken;
+                        after a reset edge out_valid_o, in_ready_o and every field low;
+                        in_ready_o low until an edge with rst_i low, then high exactly
+                        when fewer than 6 operands are inside; at most 6 inside; no
+                        result without an operand
+result                  K is BCD; leading digit non-zero unless zero; zero flag exactly
+                        when K = 0 (invalid aside); zero and invalid results positive
+                        with P = 1 and X = 0; invalid alone; overflow and underflow
+                        exclusive; overflow saturated with inexact; underflow with zero
+                        and inexact; X within EMIN - 2 .. EMAX
+order                   a shadow queue of tag, format and precision: the oldest tag
+                        comes back first; SCI and fallback P = 1; ENG P in 1 .. 3 and X
+                        a multiple of three; FIX X = 0; no non-zero digit past the
+                        precision (p for SCI and ENG, P + d for FIX, OUT_DIGITS for the
+                        fallback)
+======================= ===============================================================
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+At every parameter set: latency 4 clocks for every operand with out_ready_i high (from
+the accepting edge to the edge that raises out_valid_o), one result per clock over a
+2,000-operand stream, in_ready_o never low with out_ready_i high, capacity 6 operands,
+no bubble when out_ready_i returns, and the handshake diagram reproduced exactly.
+
+Faults planted one at a time in a copy of the RTL and run against the d24 set; each
+made ``make test-norm`` fail:
+
+==================================== =====================================================
+fault (one line)                     failing tests
+==================================== =====================================================
+ties to even rounds every tie down   vectors, all four random, invalid, reset, timing
+sticky bit forced to 0               vectors, all four random, invalid, reset, timing
+rounding carry-out forced to 0       vectors, all four random, invalid, reset, timing
+overflow at e = EMAX instead of      vectors, all four random, invalid, reset, timing
+above it
+rank 5 ignores out_ready_i           random_garnet, _onyx, _topaz, invalid, reset,
+                                     timing; handshake and order checkers
+in_ready_o held high (skid entry     random_garnet, _onyx, _topaz, invalid, reset,
+overwritten)                         timing; handshake and order checkers
+==================================== =====================================================
+
+random_quartz runs with out_ready_i always high and so cannot see the two handshake
+faults; the other traffic patterns do.
+
+Not run here: unit tests of the leaf units (the shifter and leading-zero count at every
+amount, the incrementer and the rounding decision exhaustively), coverage, formal proofs
+and mutants; they come with the block's release.
+
 Physical
 --------
 
