@@ -242,7 +242,8 @@ Not covered here: the sign nibble and the display through DSPS/DSPD are checked 
 through the sequencer model's register and flag state, not at the display pins (the scan
 tests own the display capture), so that a fault leaves the sign unchanged is not checked
 at the top level; the stack entries below the top one are seen only through the RETs that
-pop them; the W1C clear of KEY_OVERRUN at the top level.
+pop them. (The W1C clear of KEY_OVERRUN at the top level is exercised by
+``wishbone_cycle_abort``, below.)
 
 Cycle abort
 -----------
@@ -394,8 +395,9 @@ seed                         used for
 ``SEED_RANDOM_IOLITE``       seed XOR ``SEED_FJORD``
 ============================ ==============================================================
 
-Not covered: what START does with a key accepted while the program was halted (the chapter
-does not say, so no test presses a key while halted); two keys held at once and rollover;
+Not covered: a key taken twice by the program whose second take changes nothing visible
+(clear, an operation key in OP, equals in FIRST), since the test counts strobes, not takes;
+two keys held at once and rollover;
 SCAN_DIV other than 40, where the key-to-display time would not come in whole ticks; where
 in the program a reset lands (the test only times it from the strobe); that the error
 pattern of a divide by zero is written before the halt rather than only shown after it.
@@ -797,9 +799,12 @@ never commit. The proof found this case; the checker and the property are guarde
 
 The reference checker ``tests/checkers/pcalc_alu_ref_checker.sv``, bound into every
 ``pcalc_alu`` by ``pcalc_alu_ref_bind.sv``, runs the same reference module in simulation.
-It compares every output on every settled time step, with the same BCD guard. The unit has
-no clock, so these are deferred immediate assertions (``assert final``), not concurrent
-ones. Every top-level build and every ``test-alu`` build includes it.
+It compares every output on every settled time step, with the same BCD guard; the unit has
+no clock, so these are deferred immediate assertions (``assert final``), and every
+top-level and every ``test-alu`` build includes it. The 17 properties are also concurrent
+assertions, ``tests/checkers/pcalc_alu_ref_twins.sv``, bound into ``pcalc_exec`` on its
+clock and its ALU instance's ports, so every top-level test checks them at each edge on
+the operands the X stage holds.
 
 Planted faults, one line each, in a copy of the RTL outside the repository:
 
@@ -994,9 +999,12 @@ scan_tick.div_count_below_div16          tick loaded one count late
 (twin only: classic master)              harness data flipped every clock of a write
 ======================================== ==============================================
 
-Not covered: the proofs are per unit, not of the whole block; the program store, the
-execute unit, the register file and the arithmetic unit have no formal properties here
-(their behaviour is the simulation tests'); the keypad and display proofs do not tie the
+Not covered: the proofs are per unit, not of the whole block; the program store has no
+formal properties (its behaviour is the simulation tests'); the execute-stage proof writes
+its shadow from the unit's own write ports, so the values of results, SUBX's suppressed
+write and "a fault commits nothing" are the simulation tests', it runs at DIGITS 3, 4 and
+12 only, and its assumption that RUNNING stays high while an instruction is in X is only
+asserted in simulation (its twin), not proved; the keypad and display proofs do not tie the
 tick to the divider, and the Wishbone proofs do not tie RUNNING to the sequencer.
 
 Mutants
