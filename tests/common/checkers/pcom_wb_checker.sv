@@ -42,7 +42,16 @@ module pcom_wb_checker (
     read_q   <= ~reg_mon.we;
     cyc_q    <= wb_cyc_i;
     rdata_q  <= reg_mon.rdata;
-    dat_q    <= wb_dat_o;
+  end
+
+  // wb_dat_o as the front end leaves it at each edge: reset clears it (the family rule), so
+  // the copy taken at a reset edge is 0, not the value before it.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      dat_q <= 32'h0;
+    end else begin
+      dat_q <= wb_dat_o;
+    end
   end
 
   a_req_is_bus_request :
