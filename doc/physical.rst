@@ -96,9 +96,11 @@ What has been run
 * Yosys with ``read_slang``, the macro define and the macro's Liberty view read as a black
   box: the whole design elaborates at DIGITS = 16 with one ``fakeram7_256x32`` instance and
   passes ``check -assert``.
-* ``make pnr`` at DIGITS = 16, to the end, twice. The first run used the RTL before two
-  later edits (the Wishbone slave no longer repeats START's cause clear; the sequencer's
-  constants take their widths from the package); the second used the RTL as it stands.
+* ``make pnr`` at DIGITS = 16, to the end, three times. The first run used the RTL before
+  two later edits (the Wishbone slave no longer repeats START's cause clear; the
+  sequencer's constants take their widths from the package); the second used the RTL
+  before the cycle-abort change of the Wishbone slave and the display width constant; the
+  third, on a clean copy of the repository, used the released RTL as it stands.
   Figures from the flow's reports, with placement, global-route and, at the finish,
   extracted parasitics:
 
@@ -110,11 +112,15 @@ What has been run
   1st, global route   +565 ps              +40 ps              0 setup, 0 hold
   1st, finish         +625 ps              +32 ps              0 setup, 0 hold
   2nd, finish         +547 ps              +47 ps              0 setup, 0 hold
+  3rd, finish         +540 ps              +46 ps              0 setup, 0 hold
   =================== ==================== =================== ===============
 
-  Second run, routed: 11,971 cells, every net routed, 0 router DRC violations after the
-  last iteration, no antenna violations, design area 1,729 um^2 at 33% utilisation of the
-  72 x 72 um core. The minimum period is 1953 ps (512 MHz) against the 2500 ps target.
+  Third run (the release), routed: 11,851 cells after synthesis, every net routed, 0
+  router DRC violations after the last iteration, no antenna violations, design area
+  1,737 um^2 at 34% utilisation of the 72 x 72 um core; the minimum period is 1960 ps
+  (510 MHz) against the 2500 ps target, and the worst hold path is the keypad column
+  synchronizer at the fast corner (+46.4 ps). Second run: 11,971 cells, 1,729 um^2 at
+  33%, minimum period 1953 ps (512 MHz).
   Its worst setup path starts at the execute stage's operation register and ends at a
   return-stack entry: the ALU's flags decide the D instruction's condition, hence a taken
   CALL and the issue strobe that enables the stack. In the first run the worst path
@@ -186,11 +192,13 @@ beyond their reset values, and runs one micro-program at one width.
 
 What has been run:
 
-* ``make gls`` on the synthesized netlist (11,971 cells) of a ``make pnr`` run of the
-  RTL as it stands: every check passes. The multiplies took 163, 93 and 24 clocks
-  with RUNNING high against the limit of 168. Compiling and simulating take about 4 s
-  together.
-* The same on the synthesized netlist of the earlier layout run described above (11,658
+* ``make gls`` on the synthesized netlist (11,851 cells) of the third ``make pnr`` run,
+  the released RTL: every check passes. The multiplies (the standalone image, CALL and
+  HALT included) took 165, 95 and 26 clocks with RUNNING high against the limit of 168.
+* The same on the second run's netlist (11,971 cells), with the multiply image before it
+  became a subroutine: every check passes; 163, 93 and 24 clocks. Compiling and
+  simulating take about 4 s together.
+* The same on the synthesized netlist of the first layout run described above (11,658
   cells) and on that run's routed ``6_final.v``: every check passes, with the same cycle
   counts.
 * To see that the bench can fail, three faults were made once in copies in the build
