@@ -350,6 +350,13 @@ accepts it when entry WORDS decodes clean or single (corrected) to exactly SIGNA
 lost backup rail leaves random contents, a stuck storage all zeros (a valid codeword of
 data 0) or all ones (uncorrectable, syndrome ``0xFF``); each fails the signature.
 
+Test access: the storage array is ``pundit_kam.u_store.entries``, a packed
+``code_t [WORDS:0]`` (packed, so synthesis keeps it as flops and infers no memory): entry k
+is bits 72k+71 .. 72k. It carries a ``verilator public_flat_rw`` comment, so a C++ bench
+reads and flips its bits between edges as ``rootp->pundit_kam__DOT__u_store__DOT__entries``
+(from ``Vpundit_kam___024root.h``), 32-bit words, word w holding bits 32w+31 .. 32w. The
+product has no port for it, and synthesis ignores the comment.
+
 SEC-DED code
 ------------
 
@@ -1108,3 +1115,130 @@ and none in LOCKED; at most one writer per edge; the host never has the port in 
 CHECK; ``grant`` never with ``host_sel``; ``single`` and ``uncorr`` never together; the
 controller's step below WORDS+2; the state leaves LOCKED only through a reset; one
 response per accepted request.
+
+Verification
+------------
+
+``make test-kam`` builds one Verilator binary per WORDS = 8, 32 and 64 in
+``$(BUILD)/kam/`` with every bound checker and the storage's test access, and runs every
+test from random initial state (``--x-initial unique``, ``+verilator+rand+reset+2``, a
+named seed per test) with assertions on. Each test prints ``PASS kam.NAME WORDS=N`` or
+``FAIL ...``; the run exits non-zero on any failure.
+
+::
+
+   named seed ─► Harness ──ports──► pundit_kam (+ bound checkers)
+                   │  BFM, por_i / rst_i / pwr_fail_i drivers      │ u_store.entries
+                   │                                               ▼
+                   └──same inputs──► KamModel ──► compare every clock: wb_ack_o,
+                                     (cycle model)   wb_err_o, wb_dat_o, irq_o and
+                                                     every storage entry
+
+The reference model (``tests/kam/kam_model.cpp``) follows the cycle model of this chapter
+edge by edge; its Hsiao code (``kam_code.cpp``) is built from the construction rule of the
+H matrix, not from the package. The bench copies the block's random initial storage into
+the model before the first edge, so a cold or warm start from random contents is
+predicted exactly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - test
+     - checks
+   * - code_model
+     - the model's code against the check-bit equations (data-bit lists and masks), the
+       column syndromes and the examples typed in from this chapter; 2,000 random words;
+       all 72 single and 2,556 double errors; all-zero and all-ones codewords
+   * - code_block
+     - every single-bit error of a stored word corrected on a host read and written back;
+       every double-bit error answered ERR
+   * - cold_start
+     - from random storage: STATUS during the clear, memory ERR at R + WORDS + 2 and served
+       at R + WORDS + 3, READY edge from ``irq_o``, every word zero, the signature entry;
+       ``por_i`` with ``rst_i``; ``por_i`` held
+   * - warm_keep, warm_single_errors, warm_lost
+     - data kept, READY at R + WORDS + 1; single errors in words and the signature corrected
+       in place and counted; a double error, a wrong, uncorrectable, all-ones or zero
+       signature, random storage: MEMORY_LOST, CONTENTS LOST, cleared, READY at
+       R + 2*WORDS + 3, counts
+   * - host_writes, host_reads, injection
+     - staging, commit in one write, refused high halves, low overwrite; the capture, reads
+       without it, corrections and write-back, uncorrectable reads; injection at data,
+       check and bit 71, one and two bits, ARM clearing, refused settings
+   * - refused_accesses
+     - partial selects, unmapped addresses, words beyond WORDS, read-only registers, memory
+       access during the clear and the check: ERR, every CSR and entry unchanged
+   * - scrub_timing, scrub_rules
+     - off at 0; scrub edges X + n*I + 1 for I = 1, 2 and a random interval, the pointer
+       walking WORDS + 1 entries; a host read moving a scrub one clock; restart; counts and
+       causes; no scrub in LOCKED
+   * - power_fail_grace, power_fail_rules, power_fail_in_sequences
+     - POWER_FAIL at E0 + 2; the lock at T + G for G = 0, 1, 2, random and 4,000, a commit
+       accepted at L served and one at L + 1 refused; reads served in LOCKED; an early fall;
+       a GRACE write after T; a reset in the grace time; a lock in a check and in a clear
+   * - registers, interrupts, bus
+     - reset words after ``por_i`` and ``rst_i``, read-back and unlisted bits, READ_CORR
+       saturating, COUNT_CLEAR against a same-edge scrub; causes, enables,
+       write-one-to-clear; back-to-back transfers and dropped cycles
+   * - reset_in_sequences, reset_in_write_pair
+     - cold and warm resets in a clear, a check and between write halves; a strobe held
+       across a reset taken at R + 1
+   * - random_streams
+     - three named seeds of 4,000 random operations (memory halves, CSRs, commands,
+       injection, partial and unmapped accesses, planted errors, warnings, resets with held
+       strobes)
+
+Bound checkers (``tests/kam/checkers/``): storage writes only outside reset and LOCKED,
+one writer per edge, host commits and write-backs only in READY, ``grant`` never with
+``host_sel``, the scrubber only in READY, the clear and check walking their entries at
+their fixed lengths, legal state changes, LOCKED left only by a reset, every written word a
+codeword (after the injection mask), the decoder's verdict against its own syndrome, one
+response per strobe at the ports; the family's ``pcom_wb_checker`` on the front end.
+
+Measured at the ports (``irq_o`` and the bus) on the current RTL:
+
+========================== ======== ========= =========
+figure                     WORDS=8  WORDS=32  WORDS=64
+========================== ======== ========= =========
+clear, R to READY          10       34        66
+check passed, R to READY   9        33        65
+check failed, R to READY   19       67        131
+POWER_FAIL after E0        2        2         2
+grace time at reset        4,000    4,000     4,000
+========================== ======== ========= =========
+
+Three faults planted in a copy of the RTL were each caught: a wrong check-bit equation
+(c3 with data bit 0 added: 20 of 21 tests fail), a commit on the low-half write (16
+fail), the grace time one clock short (4 fail). Not run: coverage, formal proofs and
+mutants for this block.
+
+Physical
+--------
+
+``make pnr-kam`` takes the block through the stock OpenROAD flow scripts on ASAP7 with
+``flow/kam/config.mk`` and ``flow/kam/constraint.sdc``, in ``$(BUILD)/pnr-kam``. Like
+pundit_calc's ``make pnr`` it is not one of the per-landing checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - setting
+     - value
+   * - configuration
+     - WORDS = 64 (``PKAM_WORDS``): the widest storage read mux and write fan-out
+   * - clock
+     - ``clk_i``, 2500 ps (400 MHz); setup at the slow corner WC, hold at the fast corner BC
+   * - port delays
+     - 500 ps (a fifth of the period) on every input but the clock, ``por_i``, ``rst_i``
+       and ``pwr_fail_i`` included, and on every output; no timing exceptions
+   * - synthesis
+     - slang front end, ``-noabc``, the platform's adder map emptied, as for pundit_calc
+   * - floorplan
+     - standard cells only (the storage is 4,680 flops behind its wrapper); a square core
+       at 40% utilisation of the synthesized area, placement density 0.6
+
+The path that sets the clock is the one the chapter puts in one clock: a memory-window
+address through the port select, the 65-entry read mux, the syndrome trees, the column
+match and the verdict to the write enable of the entry written back.

@@ -1,0 +1,395 @@
+// Top-level Verilator harness for pundit_kam (see kam_harness.h for the timing).
+#include "kam_harness.h"
+
+#include <climits>
+#include <cstdio>
+
+#include "Vpundit_kam.h"
+#include "Vpundit_kam___024root.h"
+#include "verilated.h"
+
+namespace pkam_tb {
+
+namespace {
+constexpr int RESPONSE_TIMEOUT = 8;
+constexpr size_t FAILURES_KEPT = 48;
+constexpr size_t MISMATCHES_REPORTED = 8;
+constexpr unsigned STORE_WORD_BITS = 32;
+constexpr uint64_t READY_MARGIN = 16;
+int g_argc = 0;
+char** g_argv = nullptr;
+}  // namespace
+
+void set_command_args(int argc, char** argv) {
+  g_argc = argc;
+  g_argv = argv;
+}
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+std::vector<KamTestEntry>& kam_tests() {
+  static std::vector<KamTestEntry> registry;
+  return registry;
+}
+
+struct Harness::Context {
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vpundit_kam> top;
+};
+
+Harness::Harness(int words, uint64_t seed, const std::string& name, Start start)
+    : sim_(new Context), words_(words), name_(name), model_(words), rng_state_(seed) {
+  sim_->context.reset(new VerilatedContext);
+  if (g_argc > 0) sim_->context->commandArgs(g_argc, g_argv);
+  // Random initial state of every flop and of the storage, from the test's named seed.
+  sim_->context->randReset(2);
+  sim_->context->randSeed(static_cast<int>(seed & INT_MAX));
+  sim_->context->fatalOnError(false);
+  sim_->context->errorLimit(INT_MAX);
+  Verilated::threadContextp(sim_->context.get());
+  sim_->top.reset(new Vpundit_kam(sim_->context.get(), "TOP"));
+#ifdef PKAM_WORDS
+  if (words != PKAM_WORDS)
+    fail("harness built for WORDS=" + std::to_string(PKAM_WORDS) + ", test asked for " +
+         std::to_string(words));
+#endif
+  Vpundit_kam& top = *sim_->top;
+  top.clk_i = 0;
+  top.por_i = start == Start::COLD;
+  top.rst_i = start == Start::WARM;
+  top.pwr_fail_i = 0;
+  top.wb_cyc_i = 0;
+  top.wb_stb_i = 0;
+  top.wb_we_i = 0;
+  top.wb_adr_i = 0;
+  top.wb_dat_i = 0;
+  top.wb_sel_i = 0;
+  top.eval();
+  // The model starts from the block's random storage; every later difference is a fault.
+  for (unsigned e = 0; e <= static_cast<unsigned>(words_); ++e) model_.set_entry(e, entry(e));
+  if (start == Start::COLD)
+    cold_reset();
+  else
+    warm_reset();
+}
+
+Harness::~Harness() {
+  if (sim_ && sim_->top) sim_->top->final();
+}
+
+Vpundit_kam& Harness::dut() { return *sim_->top; }
+
+bool Harness::irq() const { return sim_->top->irq_o != 0; }
+
+uint64_t Harness::rng() {
+  // splitmix64: a small generator whose stream depends only on the named seed.
+  uint64_t z = (rng_state_ += 0x9E3779B97F4A7C15ull);
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  return z ^ (z >> 31);
+}
+
+void Harness::add_cycle_hook(std::function<void(Harness&)> hook) {
+  hooks_.push_back(std::move(hook));
+}
+
+Code Harness::entry(unsigned index) const {
+  const auto& array = sim_->top->rootp->pundit_kam__DOT__u_store__DOT__entries;
+  Code code;
+  for (unsigned b = 0; b < CODE_BITS; ++b) {
+    const unsigned bit = index * CODE_BITS + b;
+    if ((array.at(bit / STORE_WORD_BITS) >> (bit % STORE_WORD_BITS)) & 1u) code = code.flipped(b);
+  }
+  return code;
+}
+
+void Harness::poke_entry(unsigned index, const Code& code) {
+  auto& array = sim_->top->rootp->pundit_kam__DOT__u_store__DOT__entries;
+  for (unsigned b = 0; b < CODE_BITS; ++b) {
+    const unsigned bit = index * CODE_BITS + b;
+    const uint32_t mask = 1u << (bit % STORE_WORD_BITS);
+    if (code.bit(b))
+      array.at(bit / STORE_WORD_BITS) |= mask;
+    else
+      array.at(bit / STORE_WORD_BITS) &= ~mask;
+  }
+}
+
+void Harness::plant(unsigned index, const Code& code) {
+  if (index > static_cast<unsigned>(words_)) {
+    fail("plant outside the storage: entry " + std::to_string(index));
+    return;
+  }
+  poke_entry(index, code);
+  model_.set_entry(index, code);
+  sim_->top->eval();
+}
+
+void Harness::compare() {
+  Vpundit_kam& top = *sim_->top;
+  const PortsOut expected = model_.outputs();
+  std::string text;
+  auto field = [&text](const char* name, uint64_t want, uint64_t got) {
+    if (want != got)
+      text += std::string(text.empty() ? "" : ", ") + name + " model " + hex(want) + " rtl " +
+              hex(got);
+  };
+  field("wb_ack_o", expected.ack, top.wb_ack_o);
+  field("wb_err_o", expected.err, top.wb_err_o);
+  field("wb_dat_o", expected.data, top.wb_dat_o);
+  field("irq_o", expected.irq, top.irq_o);
+  for (unsigned e = 0; e <= static_cast<unsigned>(words_); ++e) {
+    const Code want = model_.store()[e];
+    const Code got = entry(e);
+    if (want != got)
+      text += std::string(text.empty() ? "" : ", ") + "entry " + std::to_string(e) + " model " +
+              hex(want.check) + ":" + hex(want.data) + " rtl " + hex(got.check) + ":" +
+              hex(got.data);
+  }
+  if (text.empty()) return;
+  if (mismatches_ < MISMATCHES_REPORTED) fail("model mismatch: " + text);
+  if (mismatches_ == MISMATCHES_REPORTED) fail("further model mismatches not listed");
+  ++mismatches_;
+}
+
+void Harness::clock(int count) {
+  Vpundit_kam& top = *sim_->top;
+  for (int n = 0; n < count; ++n) {
+    top.clk_i = 0;
+    top.eval();
+    sim_->context->timeInc(1);
+
+    // Sample point: outputs of rising edge cycles_. Edge 0 is none: initial state.
+    if (cycles_ > 0) {
+      compare();
+      const bool irq = top.irq_o;
+      if (irq && !irq_last_) irq_rises_.push_back(cycles_);
+      irq_last_ = irq;
+      const bool ack = top.wb_ack_o, err = top.wb_err_o;
+      bool answered_now = false;
+      if (ack && err) fail("wb_ack_o and wb_err_o high together");
+      if (ack || err) {
+        if (!cyc_at_last_edge_) {
+          fail("response in a clock after an edge with CYC low");
+        } else if (phase_ != Phase::ACTIVE) {
+          fail("response with no outstanding strobe");
+        } else {
+          answered_now = true;
+          phase_ = Phase::CLOSING;
+          answered_ = true;
+          response_ack_ = ack;
+          response_data_ = top.wb_dat_o;
+          accept_edge_ = cycles_;
+          if (strobe_age_ != 1)
+            fail("response after " + std::to_string(strobe_age_) + " edges to " +
+                 (drive_.we ? "write " : "read ") + hex(drive_.byte_addr));
+          if (err && top.wb_dat_o != 0) fail("ERR with non-zero wb_dat_o " + hex(top.wb_dat_o));
+        }
+      } else if (phase_ == Phase::ACTIVE && strobe_age_ >= 1 && strobe_age_ <= RESPONSE_TIMEOUT) {
+        fail("no response one clock after the strobe was taken, " + hex(drive_.byte_addr));
+        strobe_age_ = RESPONSE_TIMEOUT + 1;  // reported once
+      }
+      for (auto& hook : hooks_) hook(*this);
+      if (phase_ == Phase::CLOSING && !answered_now) phase_ = Phase::IDLE;
+    }
+
+    // Drive for the coming rising edge.
+    const bool reset_edge = top.por_i || top.rst_i;
+    if (pending_valid_ && phase_ == Phase::IDLE) {
+      drive_ = pending_;
+      pending_valid_ = false;
+      phase_ = Phase::ACTIVE;
+      strobe_age_ = 0;
+    }
+    if (phase_ == Phase::ACTIVE || phase_ == Phase::CLOSING) {
+      if (phase_ == Phase::ACTIVE && !reset_edge) ++strobe_age_;
+      const bool drop = phase_ == Phase::CLOSING && abort_next_;
+      top.wb_cyc_i = !drop;
+      top.wb_stb_i = !drop || abort_keep_stb_;
+      top.wb_we_i = drive_.we;
+      top.wb_adr_i = (drive_.byte_addr & ADDR_WINDOW_MASK) >> 2;
+      top.wb_dat_i = drive_.data;
+      top.wb_sel_i = drive_.sel;
+      if (drop) abort_next_ = false;
+    } else {
+      // Idle: CYC or STB alone, random request.
+      const unsigned qualifier = static_cast<unsigned>(rng() % 4);
+      top.wb_cyc_i = qualifier == 1;
+      top.wb_stb_i = qualifier == 2;
+      top.wb_we_i = rng() & 1;
+      top.wb_adr_i = static_cast<uint32_t>(rng()) & (ADDR_WINDOW_MASK >> 2);
+      top.wb_dat_i = static_cast<uint32_t>(rng());
+      top.wb_sel_i = static_cast<uint32_t>(rng()) & SEL_ALL;
+    }
+    cyc_at_last_edge_ = top.wb_cyc_i != 0;
+    top.eval();
+
+    PortsIn in;
+    in.por = top.por_i;
+    in.rst = top.rst_i;
+    in.pwr_fail = top.pwr_fail_i;
+    in.cyc = top.wb_cyc_i;
+    in.stb = top.wb_stb_i;
+    in.we = top.wb_we_i;
+    in.byte_addr = static_cast<uint32_t>(top.wb_adr_i) << 2;
+    in.sel = top.wb_sel_i;
+    in.data = top.wb_dat_i;
+    top.clk_i = 1;
+    top.eval();
+    sim_->context->timeInc(1);
+    ++cycles_;
+    if (reset_edge) reset_edge_ = cycles_;
+    model_.edge(in);
+
+    const int errors = static_cast<int>(sim_->context->errorCount());
+    if (errors != assert_errors_seen_) {
+      fail("bound SVA checker fired (" + std::to_string(errors - assert_errors_seen_) +
+           " message(s) above), last reset edge " + std::to_string(reset_edge_));
+      assert_errors_seen_ = errors;
+    }
+  }
+}
+
+void Harness::run_to(uint64_t edge) {
+  while (cycles_ < edge) clock(1);
+}
+
+void Harness::drive_resets(bool por, bool rst) {
+  sim_->top->por_i = por;
+  sim_->top->rst_i = rst;
+}
+
+void Harness::cold_reset(int count) {
+  drive_resets(true, false);
+  clock(count);
+  drive_resets(false, false);
+}
+
+void Harness::warm_reset(int count) {
+  drive_resets(false, true);
+  clock(count);
+  drive_resets(false, false);
+}
+
+void Harness::set_pwr_fail(bool level) { sim_->top->pwr_fail_i = level; }
+
+bool Harness::dut_pwr_fail() const { return sim_->top->pwr_fail_i != 0; }
+
+bool Harness::wait_state(CtlState state, uint64_t max_cycles) {
+  for (uint64_t n = 0; n < max_cycles && model_.state() != state; ++n) clock(1);
+  return model_.state() == state;
+}
+
+bool Harness::wait_ready(uint64_t max_cycles) {
+  if (max_cycles == 0) max_cycles = failed_ready_edge(words_) + READY_MARGIN;
+  const bool ready = wait_state(CtlState::READY, max_cycles);
+  if (!ready) fail("controller not READY within " + std::to_string(max_cycles) + " clocks");
+  return ready;
+}
+
+void Harness::begin_transfer(bool we, uint32_t byte_addr, uint32_t data, unsigned sel) {
+  pending_ = Transfer{we, byte_addr, data, sel & SEL_ALL};
+  pending_valid_ = true;
+  answered_ = false;
+}
+
+bool Harness::finish_transfer(uint32_t* rdata) {
+  for (int n = 0; n < 4 * RESPONSE_TIMEOUT; ++n) {
+    if (!pending_valid_ && answered_) {
+      if (rdata) *rdata = response_ack_ ? response_data_ : 0;
+      return response_ack_;
+    }
+    clock(1);
+  }
+  fail(std::string("no response to ") + (pending_.we ? "write " : "read ") +
+       hex(pending_.byte_addr));
+  pending_valid_ = false;
+  phase_ = Phase::IDLE;
+  if (rdata) *rdata = 0;
+  return false;
+}
+
+bool Harness::transfer(const Transfer& request, uint32_t* rdata, bool held) {
+  if (!held && max_gap_ > 0) {
+    const int gap = static_cast<int>(rng() % static_cast<uint64_t>(max_gap_ + 1));
+    if (gap > 0) clock(gap);
+  }
+  begin_transfer(request.we, request.byte_addr, request.data, request.sel);
+  clock(1);
+  return finish_transfer(rdata);
+}
+
+bool Harness::write(uint32_t byte_addr, uint32_t data, unsigned sel) {
+  return transfer(Transfer{true, byte_addr, data, sel}, nullptr, false);
+}
+
+bool Harness::read(uint32_t byte_addr, uint32_t& data, unsigned sel) {
+  return transfer(Transfer{false, byte_addr, 0, sel}, &data, false);
+}
+
+std::vector<bool> Harness::block(const std::vector<Transfer>& transfers,
+                                 std::vector<uint32_t>& data) {
+  std::vector<bool> responses;
+  data.assign(transfers.size(), 0);
+  for (size_t i = 0; i < transfers.size(); ++i)
+    responses.push_back(transfer(transfers[i], &data[i], i != 0));
+  return responses;
+}
+
+bool Harness::abort_transfer(bool we, uint32_t byte_addr, uint32_t data, bool keep_stb,
+                             int watch) {
+  abort_next_ = true;
+  abort_keep_stb_ = keep_stb;
+  const bool ack = transfer(Transfer{we, byte_addr, data, SEL_ALL}, nullptr, false);
+  clock(watch);  // a late response shows as a failure in clock()
+  return ack;
+}
+
+void Harness::set(uint32_t byte_addr, uint32_t value) {
+  if (!write(byte_addr, value)) fail("ERR on write of " + hex(value) + " to " + hex(byte_addr));
+}
+
+uint32_t Harness::get(uint32_t byte_addr) {
+  uint32_t value = 0;
+  if (!read(byte_addr, value)) fail("ERR on read of " + hex(byte_addr));
+  return value;
+}
+
+void Harness::write_word(unsigned word, uint64_t data) {
+  set(low_addr(word), static_cast<uint32_t>(data));
+  set(high_addr(word), static_cast<uint32_t>(data >> 32));
+}
+
+uint64_t Harness::read_word(unsigned word) {
+  const uint64_t low = get(low_addr(word));
+  const uint64_t high = get(high_addr(word));
+  return (high << 32) | low;
+}
+
+void Harness::fail(const std::string& message) {
+  ++failure_total_;
+  if (failures_.size() < FAILURES_KEPT)
+    failures_.push_back("@" + std::to_string(cycles_) + " " + message);
+}
+
+void Harness::note(const std::string& figure) { notes_.push_back(figure); }
+
+void Harness::report(std::vector<std::string>& failures, std::vector<std::string>& notes) const {
+  for (const auto& text : failures_) failures.push_back(name_ + ": " + text);
+  if (failure_total_ > failures_.size())
+    failures.push_back(name_ + ": " + std::to_string(failure_total_ - failures_.size()) +
+                       " more failures");
+  for (const auto& text : notes_) notes.push_back(text);
+}
+
+bool Harness::expect_eq(const std::string& what, uint64_t expected, uint64_t actual) {
+  if (expected == actual) return true;
+  fail(what + ": expected " + hex(expected) + ", got " + hex(actual));
+  return false;
+}
+
+}  // namespace pkam_tb
