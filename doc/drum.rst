@@ -1089,3 +1089,113 @@ clocks; no pick starts more than MAX_SIMUL timers; ``feed_o`` only in FEED and
 combine except ``tp_event`` with ``rev_start``; a bank is PRINTING exactly when the state
 is ARMED or PRINT, and never both; no entry or ATTR write to a bank that is
 not FREE; one response per accepted request.
+
+Verification
+------------
+
+The bench is a C++ Verilator harness at the ``pundit_drum`` top, in ``tests/drum/``, built
+once per COLUMNS = 1, 16 and 24 (``make test-drum``). Every test starts from random initial
+state (``--x-initial unique``, ``+verilator+rand+reset+2``, a named seed per test) with every
+bound checker on, and prints one ``PASS drum.NAME COLUMNS=N`` or ``FAIL`` line with its
+measured figures.
+
+::
+
+   named seed ──► Harness ──────────────────────────────────────────────┐
+                   │ Wishbone BFM ──wb_*──►┌─────────────┐               │
+                   │                       │ pundit_drum │──hammer_o──┐  │ every output,
+                   │ drum plant ──tp_i,rp_i►│  + bound    │──motor_o───┤  │ every clock
+                   │   ▲                    │  checkers   │──color, feed, irq, wb_*
+                   │   └──── motor_o, hammer_o ◄─────────┘            │  ▼
+                   └─ same inputs ─► reference model (this chapter) ──► compare
+
+* **Reference model** (``drum_model``): the cycle model of this chapter, clock by clock:
+  front end, refusal rules, sensor filters, tracker, line buffer, scheduler with its pulse
+  timers, sequencer and interrupts. It takes the same inputs as the DUT at each edge; every
+  output (``hammer_o``, ``color_o``, ``feed_o``, ``motor_o``, ``irq_o``, ``wb_ack_o``,
+  ``wb_err_o``, ``wb_dat_o``) is compared in every clock from the first reset edge on, so
+  every STATUS read is checked against the model in its accepting clock. A test of the
+  model alone checks it against the chapter's figures (filter table, E+D, X+1, M+S-1).
+* **Drum plant** (``drum_plant``): a drum turning under ``motor_o`` at a programmable
+  period per mark, with spin-up and coast, a fixed per-mark jitter, chatter after each sensor
+  edge, forced glitches and gaps, a jam, missing and extra timing marks and missing reset
+  marks. It records every hammer pulse with the drum angle at its first clock and the
+  character under the hammer; the strike offset of the mechanism is set from N and DELAY, so
+  a strike is on its character only if it lands at c + N + 1 + DELAY.
+* **BFM**: Wishbone B4 classic master with idle clocks of CYC or STB alone, back-to-back
+  blocks and cycle aborts; it checks one wait state, one response per strobe and ERR data 0.
+
+.. list-table:: tests (each runs at COLUMNS = 1, 16 and 24)
+   :header-rows: 1
+   :widths: 20 80
+
+   * - test
+     - checks
+   * - model_figures
+     - the model alone against the chapter's filter table, firing pipeline, feed and stall
+       clocks
+   * - registers, bus
+     - reset words, every writable field and its unlisted bits, COMMAND reads 0, PARAMS;
+       back-to-back blocks, cycle abort with and without STB, no response to CYC or STB alone
+   * - refused
+     - every refused kind at its boundary (POSITIONS 16/17, DELAY 2/3, POS = POSITIONS-1 and
+       POSITIONS, sel not 1111, read-only, gaps, k = COLUMNS, settings while RUNNING, QUEUED
+       and PRINTING banks): ERR and an unchanged snapshot of every word and output
+   * - glitch_filter
+     - N = 1, 2 and one from the seed, both sensors: through STATUS (N gives an edge, N-1
+       none; a gap of N-1 keeps one edge, N gives two) and on a turning drum (an unseen
+       glitch or gap leaves every strike exact, a seen one is a SYNC error)
+   * - every_column
+     - each column struck once on its character, at c + N + 1 + D for exactly T clocks, at
+       DELAY 3, 23 and 1,500; reset pulse before and in the same clock as position 0
+   * - max_simul, busy_timers
+     - every MAX_SIMUL from 1 to COLUMNS and 31 with the whole line on one position:
+       LINE_REVS = ceil(n / MAX_SIMUL), lowest columns first, peak hammers; timers still
+       busy from the previous position take from the cap
+   * - colour_feed
+     - motor from the QUEUE edge + 1, colour SPINUP_TIME + 1 later and off at X + 1, feed
+       X + 1 for FEED_TIME, blank line feeds from R + 3, IDLE_TIME
+   * - back_to_back, throughput
+     - six lines, each loaded while the other bank prints; the feed that just fits (lines
+       one revolution apart) and one clock longer (two revolutions apart)
+   * - stall
+     - a jam after every position while printing and in SPINUP, READY, ARMED and FEED:
+       outputs off at T + S + 1 (M + S from motor start), STALL, irq, banks FREE, no hammer
+       until a restart; QUEUE in the stall clock refused
+   * - sync_errors
+     - a missing or extra timing pulse at every position and a missing reset pulse:
+       SYNC, hammers 0 at E + 2, bank FREE, no feed, the same bank printed whole after
+       resynchronization; a SYNC error in ARMED keeps the line
+   * - stop_start, interrupts
+     - STOP in every state, outputs 0 the clock after the ACK; START with two queued banks in
+       queue order; reconfiguring between runs; enables, write-one-to-clear, set winning over
+       a clear at the same edge, ``irq_o`` one clock after
+   * - reset_in_operation, random_init
+     - reset in a strike, a feed and a spin-up; five seeds from random initial state
+   * - random_lines
+     - three named seeds: POSITIONS, period, N, jitter, bounce, spin-up, MAX_SIMUL, DELAY,
+       ON_TIME, FEED_TIME and six random lines; lines per revolution measured
+
+.. list-table:: bound checkers (``tests/drum/checkers/``, ``tests/common/checkers/``)
+   :header-rows: 1
+   :widths: 28 72
+
+   * - checker
+     - asserts
+   * - pdrum_port_checker
+     - no hammer without ``motor_o`` or outside PRINT; each hammer on exactly ON_TIME clocks
+       unless a line abort ends it; never more hammers on than MAX_SIMUL; no hammer after a
+       stall or an abandoned line until the next line starts; feed only in FEED, colour only
+       in ARMED and PRINT; one response per strobe; outputs 0 after a reset edge
+   * - pdrum_unit_checker
+     - tracker events combine only as ``tp_event`` with ``rev_start``; a bank PRINTING exactly
+       in ARMED and PRINT, never both; no entry, ATTR or QUEUE to a bank not FREE; line
+       strobes only in their states
+   * - pcom_wb_checker
+     - the family's front-end rules on ``pcom_reg_if`` and the bus
+
+Measured at every COLUMNS: one line per revolution when the feed fits (FEED_TIME 193 at
+64 clocks per mark, 16 marks, last strike at position 12) and 0.50 when it is one clock
+longer. Not covered yet: LINE_REVS saturation at 31, a QUEUE at the edge of a STOP's
+flush, and code coverage.
+

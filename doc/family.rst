@@ -162,3 +162,14 @@ ignores it, as the cycle-abort rule allows.
 Each block's chapter gives its address map and its list of refused accesses; the
 register unit computes ``refuse`` from them. A bound checker on ``pcom_reg_if.monitor``
 and the bus asserts one response per accepted request and no response without one.
+
+pcom_glitch_filter
+------------------
+
+``rtl/common/pcom_glitch_filter.sv`` follows ``pcalc_sync2`` on an input that must hold a
+new level for a programmed number of clocks before it counts, as pundit_calc's keypad
+debounce does in scan ticks. Parameter WIDTH_W (default 16); ports ``clk_i``, ``rst_i``,
+``d_i`` (already synchronized), ``width_i`` (N, 0 acts as 1), and the flops ``level_o``
+(filtered level, 0 after reset) and ``rise_o`` (high in the first clock of a filtered 1).
+Its count restarts whenever the input equals the filtered level, so a pulse or a gap
+shorter than N clocks gives no edge; the drum chapter gives its exact timing.

@@ -8,3 +8,13 @@ rtl/drum/pdrum_seq_if.sv
 rtl/drum/pdrum_bank_if.sv
 rtl/drum/pdrum_line_if.sv
 rtl/pcalc_sync2.sv
+rtl/common/pcom_glitch_filter.sv
+rtl/common/pcom_wb_front.sv
+rtl/drum/pdrum_regs.sv
+rtl/drum/pdrum_lbuf.sv
+rtl/drum/pdrum_sensor.sv
+rtl/drum/pdrum_track.sv
+rtl/drum/pdrum_pulse_timer.sv
+rtl/drum/pdrum_sched.sv
+rtl/drum/pdrum_seq.sv
+rtl/drum/pundit_drum.sv

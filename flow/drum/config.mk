@@ -1,0 +1,36 @@
+# pundit_drum on ASAP7 with the OpenROAD flow scripts: one 400 MHz clock, setup at the slow
+# corner (WC) and hold at the fast corner (BC), standard cells only (the line buffer is 242
+# bits of flops). Read by $(FLOW_HOME)/Makefile through DESIGN_CONFIG.
+PDRUM_FLOW_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+PDRUM_ROOT := $(abspath $(PDRUM_FLOW_DIR)/../..)
+# The most columns give the widest pick, cap and busy count, so that is laid out.
+PDRUM_COLUMNS ?= 24
+
+export PLATFORM = asap7
+export DESIGN_NAME = pundit_drum
+export DESIGN_NICKNAME = pundit_drum
+
+export VERILOG_FILES = $(addprefix $(PDRUM_ROOT)/,$(shell grep -v -e '^\s*\#' -e '^\s*$$' $(PDRUM_ROOT)/rtl/drum/files.f))
+export VERILOG_INCLUDE_DIRS = $(PDRUM_ROOT)/rtl
+export VERILOG_TOP_PARAMS = COLUMNS $(PDRUM_COLUMNS)
+export SDC_FILE = $(PDRUM_FLOW_DIR)/constraint.sdc
+
+# The SystemVerilog front end reads the interfaces and packages; -noabc skips the generic
+# ABC pass inside synth (the flow's own ABC mapping to ASAP7 cells still runs) and the
+# platform's adder map is emptied, as for pundit_calc.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+
+# No macro, so the core follows the synthesized area: a square at 40% utilisation leaves
+# room for the routing of the pick tree and the bank muxes.
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60

@@ -1,0 +1,18 @@
+# pundit_drum timing constraints for ASAP7 (time unit ps): one 400 MHz clock on clk_i and
+# delays on every other port, reset and the asynchronous drum sensors included.
+current_design pundit_drum
+
+set clk_period 2500
+create_clock -name clk_i -period $clk_period [get_ports clk_i]
+
+# Every port faces a registered partner in the same clock domain: the Wishbone master's
+# flops and the board's solenoid and motor drivers. A fifth of the period (500 ps) is left
+# outside the block on each side for that partner's clock to output or setup and the board
+# wiring; inside, the Wishbone inputs keep the other 2000 ps for the address decode, the
+# refusal rules and the read mux, which act in the accepting clock.
+set io_delay [expr {$clk_period * 0.2}]
+
+# tp_i and rp_i are asynchronous, but each one's only load is its first synchronizer flop,
+# so they are timed like the other inputs rather than excepted.
+set_input_delay $io_delay -clock clk_i [all_inputs -no_clocks]
+set_output_delay $io_delay -clock clk_i [all_outputs]

@@ -1,0 +1,28 @@
+// Binds the drum checkers into pundit_drum (test builds only), on its flat ports and the
+// unit interface instances.
+bind pundit_drum pdrum_port_checker #(
+    .COLUMNS(COLUMNS)
+) u_port_checker (
+    .clk_i   (clk_i),
+    .rst_i   (rst_i),
+    .wb_cyc_i(wb_cyc_i),
+    .wb_stb_i(wb_stb_i),
+    .wb_ack_o(wb_ack_o),
+    .wb_err_o(wb_err_o),
+    .hammer_o(hammer_o),
+    .color_o (color_o),
+    .feed_o  (feed_o),
+    .motor_o (motor_o),
+    .irq_o   (irq_o),
+    .cfg     (cfg_bus),
+    .seq     (seq_bus),
+    .track   (track_bus)
+);
+
+bind pundit_drum pdrum_unit_checker u_unit_checker (
+    .clk_i(clk_i),
+    .rst_i(rst_i),
+    .track(track_bus),
+    .seq  (seq_bus),
+    .bank (bank_bus)
+);

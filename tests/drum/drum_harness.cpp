@@ -1,0 +1,421 @@
+// Top-level Verilator harness for pundit_drum (see drum_harness.h for the timing).
+#include "drum_harness.h"
+
+#include <climits>
+#include <cstdio>
+
+#include "Vpundit_drum.h"
+#include "verilated.h"
+
+namespace pdrum_tb {
+
+namespace {
+constexpr int RESPONSE_TIMEOUT = 8;
+constexpr size_t FAILURES_KEPT = 48;
+constexpr size_t MISMATCHES_REPORTED = 8;
+// A test this broken stops simulating, so that a fault cannot flood the log.
+constexpr size_t FAILURES_ABANDON = 400;
+int g_argc = 0;
+char** g_argv = nullptr;
+}  // namespace
+
+void set_command_args(int argc, char** argv) {
+  g_argc = argc;
+  g_argv = argv;
+}
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+std::vector<DrumTestEntry>& drum_tests() {
+  static std::vector<DrumTestEntry> registry;
+  return registry;
+}
+
+struct Harness::Context {
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vpundit_drum> top;
+};
+
+Harness::Harness(int columns, uint64_t seed, const std::string& name, const PlantConfig& plant)
+    : sim_(new Context), columns_(columns), name_(name), model_(columns),
+      plant_(plant, seed ^ 0x5EEDF00Dull), rng_state_(seed) {
+  sim_->context.reset(new VerilatedContext);
+  if (g_argc > 0) sim_->context->commandArgs(g_argc, g_argv);
+  // Random initial state of every flop, from the test's named seed.
+  sim_->context->randReset(2);
+  sim_->context->randSeed(static_cast<int>(seed & INT_MAX));
+  sim_->context->fatalOnError(false);
+  sim_->context->errorLimit(INT_MAX);
+  Verilated::threadContextp(sim_->context.get());
+  sim_->top.reset(new Vpundit_drum(sim_->context.get(), "TOP"));
+#ifdef PDRUM_COLUMNS
+  if (columns != PDRUM_COLUMNS)
+    fail("harness built for COLUMNS=" + std::to_string(PDRUM_COLUMNS) + ", test asked for " +
+         std::to_string(columns));
+#endif
+  Vpundit_drum& top = *sim_->top;
+  top.clk_i = 0;
+  top.rst_i = 1;
+  top.wb_cyc_i = 0;
+  top.wb_stb_i = 0;
+  top.wb_we_i = 0;
+  top.wb_adr_i = 0;
+  top.wb_dat_i = 0;
+  top.wb_sel_i = 0;
+  top.tp_i = 0;
+  top.rp_i = 0;
+  top.eval();
+  reset();
+}
+
+Harness::~Harness() {
+  if (sim_ && sim_->top) sim_->top->final();
+}
+
+Vpundit_drum& Harness::dut() { return *sim_->top; }
+
+PortsOut Harness::rtl_at(uint64_t clock) {
+  if (clock > cycles_ || cycles_ - clock >= HISTORY || clock == 0) {
+    fail("no output history for clock " + std::to_string(clock));
+    return PortsOut{};
+  }
+  return clock == cycles_ ? rtl_outputs() : history_[clock % HISTORY];
+}
+
+PortsOut Harness::rtl_outputs() const {
+  const Vpundit_drum& top = *sim_->top;
+  PortsOut out;
+  out.hammer = static_cast<uint32_t>(top.hammer_o);
+  out.color = top.color_o;
+  out.feed = top.feed_o;
+  out.motor = top.motor_o;
+  out.irq = top.irq_o;
+  out.ack = top.wb_ack_o;
+  out.err = top.wb_err_o;
+  out.data = top.wb_dat_o;
+  return out;
+}
+
+uint64_t Harness::rng() {
+  // splitmix64: a small generator whose stream depends only on the named seed.
+  uint64_t z = (rng_state_ += 0x9E3779B97F4A7C15ull);
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  return z ^ (z >> 31);
+}
+
+void Harness::add_cycle_hook(std::function<void(Harness&)> hook) {
+  hooks_.push_back(std::move(hook));
+}
+
+void Harness::compare_outputs() {
+  Vpundit_drum& top = *sim_->top;
+  const PortsOut expected = model_.outputs();
+  struct Field {
+    const char* name;
+    uint64_t want;
+    uint64_t got;
+  };
+  const Field fields[] = {
+      {"hammer_o", expected.hammer, static_cast<uint64_t>(top.hammer_o)},
+      {"color_o", expected.color, top.color_o},
+      {"feed_o", expected.feed, top.feed_o},
+      {"motor_o", expected.motor, top.motor_o},
+      {"irq_o", expected.irq, top.irq_o},
+      {"wb_ack_o", expected.ack, top.wb_ack_o},
+      {"wb_err_o", expected.err, top.wb_err_o},
+      {"wb_dat_o", expected.data, top.wb_dat_o},
+  };
+  std::string text;
+  for (const Field& field : fields)
+    if (field.want != field.got)
+      text += std::string(text.empty() ? "" : ", ") + field.name + " model " + hex(field.want) +
+              " rtl " + hex(field.got);
+  if (text.empty()) return;
+  if (mismatches_ < MISMATCHES_REPORTED)
+    fail("model mismatch (model state " + std::to_string(model_.state()) + "): " + text);
+  if (mismatches_ == MISMATCHES_REPORTED) fail("further model mismatches not listed");
+  ++mismatches_;
+}
+
+void Harness::clock(int count) {
+  Vpundit_drum& top = *sim_->top;
+  for (int n = 0; n < count; ++n) {
+    if (failure_total_ > FAILURES_ABANDON) return;
+    top.clk_i = 0;
+    top.eval();
+    sim_->context->timeInc(1);
+
+    // Sample point: outputs of rising edge cycles_. Edge 0 is none: initial state.
+    if (cycles_ > 0) {
+      history_[cycles_ % HISTORY] = rtl_outputs();
+      compare_outputs();
+      const bool ack = top.wb_ack_o, err = top.wb_err_o;
+      bool answered_now = false;
+      if (ack && err) fail("wb_ack_o and wb_err_o high together");
+      if (ack || err) {
+        if (!cyc_at_last_edge_) {
+          fail("response in a clock after an edge with CYC low");
+        } else if (phase_ != Phase::ACTIVE) {
+          fail("response with no outstanding strobe");
+        } else {
+          answered_now = true;
+          phase_ = Phase::CLOSING;
+          response_ack_ = ack;
+          response_data_ = top.wb_dat_o;
+          expected_read_ = model_.outputs().data;
+          accept_edge_ = cycles_;
+          if (strobe_age_ != 1)
+            fail("response after " + std::to_string(strobe_age_) + " wait states to " +
+                 (drive_.we ? "write " : "read ") + hex(drive_.byte_addr));
+          if (err && top.wb_dat_o != 0) fail("ERR with non-zero wb_dat_o " + hex(top.wb_dat_o));
+        }
+      }
+      for (auto& hook : hooks_) hook(*this);
+      if (phase_ == Phase::CLOSING && !answered_now) phase_ = Phase::IDLE;
+    }
+    // Before the first edge the outputs are the random initial state: the plant sees none.
+    const bool started = cycles_ > 0;
+    plant_.step(cycles_, started && top.motor_o, started ? static_cast<uint32_t>(top.hammer_o) : 0);
+    if (plant_.faults().size() > plant_faults_seen_) check_plant();
+
+    // Drive for the coming rising edge.
+    if (pending_valid_ && phase_ == Phase::IDLE && !in_reset_) {
+      drive_ = pending_;
+      pending_valid_ = false;
+      phase_ = Phase::ACTIVE;
+      strobe_age_ = 0;
+    }
+    if (phase_ == Phase::ACTIVE || phase_ == Phase::CLOSING) {
+      if (phase_ == Phase::ACTIVE) ++strobe_age_;
+      const bool drop = phase_ == Phase::CLOSING && abort_next_;
+      top.wb_cyc_i = !drop;
+      top.wb_stb_i = !drop || abort_keep_stb_;
+      top.wb_we_i = drive_.we;
+      top.wb_adr_i = (drive_.byte_addr & ADDR_WINDOW_MASK) >> 2;
+      top.wb_dat_i = drive_.data;
+      top.wb_sel_i = drive_.sel;
+      if (drop) abort_next_ = false;
+    } else {
+      // Idle: CYC or STB alone, random request.
+      const unsigned qualifier = static_cast<unsigned>(rng() % 4);
+      top.wb_cyc_i = qualifier == 1;
+      top.wb_stb_i = qualifier == 2;
+      top.wb_we_i = rng() & 1;
+      top.wb_adr_i = static_cast<uint32_t>(rng()) & (ADDR_WINDOW_MASK >> 2);
+      top.wb_dat_i = static_cast<uint32_t>(rng());
+      top.wb_sel_i = static_cast<uint32_t>(rng()) & SEL_ALL;
+    }
+    if (rst_next_) {
+      top.rst_i = 1;
+      rst_next_ = false;
+    } else if (!in_reset_) {
+      top.rst_i = 0;
+    }
+    top.tp_i = plant_.tp();
+    top.rp_i = plant_.rp();
+    cyc_at_last_edge_ = top.wb_cyc_i != 0;
+    top.eval();
+
+    PortsIn in;
+    in.rst = top.rst_i;
+    in.cyc = top.wb_cyc_i;
+    in.stb = top.wb_stb_i;
+    in.we = top.wb_we_i;
+    in.byte_addr = static_cast<uint32_t>(top.wb_adr_i) << 2;
+    in.sel = top.wb_sel_i;
+    in.data = top.wb_dat_i;
+    in.tp = top.tp_i;
+    in.rp = top.rp_i;
+    top.clk_i = 1;
+    top.eval();
+    sim_->context->timeInc(1);
+    ++cycles_;
+    model_.edge(in);
+    const EdgeEvents& ev = model_.last_events();
+    counts_.line_start += ev.line_start;
+    counts_.line_done += ev.line_done;
+    counts_.line_abort += ev.line_abort;
+    counts_.sync_err += ev.sync_err;
+    counts_.stall += ev.stall;
+    counts_.rev_start += ev.rev_start;
+    counts_.tp_event += ev.tp_event;
+    counts_.started += static_cast<uint64_t>(popcount(ev.started));
+    if (in.rst) {
+      // A reset edge ends any transfer: the BFM starts again from idle.
+      phase_ = Phase::IDLE;
+    }
+
+    const int errors = static_cast<int>(sim_->context->errorCount());
+    if (errors != assert_errors_seen_) {
+      fail("bound SVA checker fired (" + std::to_string(errors - assert_errors_seen_) +
+           " message(s) above)");
+      assert_errors_seen_ = errors;
+    }
+  }
+}
+
+void Harness::run_to(uint64_t edge) {
+  while (cycles_ < edge) clock(1);
+}
+
+void Harness::reset(int count) {
+  in_reset_ = true;
+  pending_valid_ = false;
+  phase_ = Phase::IDLE;
+  sim_->top->rst_i = 1;
+  clock(count);
+  sim_->top->rst_i = 0;
+  in_reset_ = false;
+}
+
+bool Harness::wait_until(const std::function<bool(Harness&)>& cond, uint64_t max_cycles) {
+  for (uint64_t n = 0; n < max_cycles; ++n) {
+    if (cond(*this)) return true;
+    clock(1);
+  }
+  return cond(*this);
+}
+
+bool Harness::wait_state(unsigned state, uint64_t max_cycles) {
+  const bool reached =
+      wait_until([state](Harness& h) { return h.model().state() == state; }, max_cycles);
+  if (!reached)
+    fail("state " + std::to_string(state) + " not reached in " + std::to_string(max_cycles) +
+         " clocks (model state " + std::to_string(model_.state()) + ")");
+  return reached;
+}
+
+bool Harness::transfer(bool we, uint32_t byte_addr, uint32_t data, unsigned sel,
+                       uint32_t* rdata, bool held) {
+  if (!held && max_gap_ > 0) {
+    const int gap = static_cast<int>(rng() % static_cast<uint64_t>(max_gap_ + 1));
+    if (gap > 0) clock(gap);
+  }
+  pending_ = Request{we, byte_addr, data, sel & SEL_ALL};
+  pending_valid_ = true;
+  for (int n = 0; n < RESPONSE_TIMEOUT + 2; ++n) {
+    clock(1);
+    if (!pending_valid_ && phase_ == Phase::CLOSING) {
+      if (rdata) *rdata = response_ack_ ? response_data_ : 0;
+      return response_ack_;
+    }
+  }
+  fail(std::string("no response to ") + (we ? "write " : "read ") + hex(byte_addr));
+  pending_valid_ = false;
+  phase_ = Phase::IDLE;
+  if (rdata) *rdata = 0;
+  return false;
+}
+
+bool Harness::write(uint32_t byte_addr, uint32_t data, unsigned sel) {
+  return transfer(true, byte_addr, data, sel, nullptr, false);
+}
+
+bool Harness::read(uint32_t byte_addr, uint32_t& data) {
+  return transfer(false, byte_addr, 0, SEL_ALL, &data, false);
+}
+
+std::vector<bool> Harness::write_block(
+    const std::vector<std::pair<uint32_t, uint32_t>>& transfers) {
+  std::vector<bool> responses;
+  for (size_t i = 0; i < transfers.size(); ++i)
+    responses.push_back(
+        transfer(true, transfers[i].first, transfers[i].second, SEL_ALL, nullptr, i != 0));
+  return responses;
+}
+
+std::vector<bool> Harness::read_block(const std::vector<uint32_t>& byte_addrs,
+                                      std::vector<uint32_t>& data) {
+  std::vector<bool> responses;
+  data.assign(byte_addrs.size(), 0);
+  for (size_t i = 0; i < byte_addrs.size(); ++i)
+    responses.push_back(transfer(false, byte_addrs[i], 0, SEL_ALL, &data[i], i != 0));
+  return responses;
+}
+
+bool Harness::abort_transfer(bool we, uint32_t byte_addr, uint32_t data, bool keep_stb,
+                             int watch) {
+  abort_next_ = true;
+  abort_keep_stb_ = keep_stb;
+  const bool ack = transfer(we, byte_addr, data, SEL_ALL, nullptr, false);
+  clock(watch);
+  return ack;
+}
+
+void Harness::set(uint32_t byte_addr, uint32_t value) {
+  if (!write(byte_addr, value)) fail("ERR on write of " + hex(value) + " to " + hex(byte_addr));
+}
+
+uint32_t Harness::get(uint32_t byte_addr) {
+  uint32_t value = 0;
+  if (!read(byte_addr, value)) fail("ERR on read of " + hex(byte_addr));
+  return value;
+}
+
+void Harness::expect_refused(uint32_t byte_addr, uint32_t value, const std::string& why,
+                             unsigned sel) {
+  if (write(byte_addr, value, sel))
+    fail("ACK on refused write (" + why + ") of " + hex(value) + " to " + hex(byte_addr));
+}
+
+void Harness::configure(const Settings& s) {
+  const std::vector<std::pair<uint32_t, uint32_t>> block = {
+      {ADDR_POSITIONS, s.positions},
+      {ADDR_MAX_SIMUL, s.max_simul},
+      {ADDR_FILTER, s.tp_width | (s.rp_width << FILTER_RP_LSB)},
+      {ADDR_DELAY, s.delay},
+      {ADDR_ON_TIME, s.on_time},
+      {ADDR_FEED_TIME, s.feed_time},
+      {ADDR_SPINUP_TIME, s.spinup_time},
+      {ADDR_STALL_TIME, s.stall_time},
+      {ADDR_IDLE_TIME, s.idle_time},
+  };
+  const std::vector<bool> acks = write_block(block);
+  for (size_t i = 0; i < acks.size(); ++i)
+    if (!acks[i]) fail("ERR on setting write " + hex(block[i].first));
+}
+
+void Harness::load_line(unsigned bank, const std::vector<uint32_t>& entries, bool red) {
+  std::vector<std::pair<uint32_t, uint32_t>> block;
+  for (size_t k = 0; k < entries.size(); ++k)
+    block.push_back({addr_entry(bank, static_cast<unsigned>(k)), entries[k]});
+  block.push_back({addr_attr(bank), red ? ATTR_RED : 0});
+  const std::vector<bool> acks = write_block(block);
+  for (size_t i = 0; i < acks.size(); ++i)
+    if (!acks[i]) fail("ERR on line-buffer write " + hex(block[i].first));
+}
+
+void Harness::fail(const std::string& message) {
+  ++failure_total_;
+  if (failures_.size() < FAILURES_KEPT)
+    failures_.push_back("@" + std::to_string(cycles_) + " " + message);
+}
+
+void Harness::note(const std::string& figure) { notes_.push_back(figure); }
+
+void Harness::report(std::vector<std::string>& failures, std::vector<std::string>& notes) const {
+  for (const auto& text : failures_) failures.push_back(name_ + ": " + text);
+  if (failure_total_ > failures_.size())
+    failures.push_back(name_ + ": " + std::to_string(failure_total_ - failures_.size()) +
+                       " more failures");
+  for (const auto& text : notes_) notes.push_back(text);
+}
+
+bool Harness::expect_eq(const std::string& what, uint64_t expected, uint64_t actual) {
+  if (expected == actual) return true;
+  fail(what + ": expected " + hex(expected) + ", got " + hex(actual));
+  return false;
+}
+
+void Harness::check_plant() {
+  for (size_t i = plant_faults_seen_; i < plant_.faults().size(); ++i)
+    fail("plant: " + plant_.faults()[i]);
+  plant_faults_seen_ = plant_.faults().size();
+}
+
+}  // namespace pdrum_tb

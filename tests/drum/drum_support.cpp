@@ -1,0 +1,153 @@
+// Test support for pundit_drum (see drum_support.h).
+#include "drum_support.h"
+
+#include <algorithm>
+#include <cmath>
+
+namespace pdrum_tb {
+
+namespace {
+constexpr double MISALIGN_LIMIT = 0.3;  // marks: half a character less a margin
+}
+
+void PortLog::attach(Harness& harness) {
+  harness.add_cycle_hook([this](Harness& h) { sample(h.cycles(), h.rtl_outputs()); });
+}
+
+static void track(std::vector<Pulse>& pulses, bool now, bool before, uint64_t clock) {
+  if (now && !before) pulses.push_back(Pulse{clock, 0});
+  if (!now && before && !pulses.empty()) pulses.back().off = clock;
+}
+
+void PortLog::sample(uint64_t clock, const PortsOut& out) {
+  for (int k = 0; k < 32; ++k)
+    track(hammer[k], (out.hammer >> k) & 1u, (before_.hammer >> k) & 1u, clock);
+  track(feed, out.feed, before_.feed, clock);
+  track(color, out.color, before_.color, clock);
+  track(motor, out.motor, before_.motor, clock);
+  peak_hammers = std::max<uint32_t>(peak_hammers, static_cast<uint32_t>(popcount(out.hammer)));
+  before_ = out;
+}
+
+uint64_t PortLog::hammer_pulses() const {
+  uint64_t total = 0;
+  for (const auto& pulses : hammer) total += pulses.size();
+  return total;
+}
+
+double strike_offset_for(const Settings& settings, double period) {
+  // tp_i first high at edge c: the drum passed the mark in clock c-1; the hammer goes on in
+  // clock c + N + 1 + D, half a clock later on average.
+  return (static_cast<double>(settings.tp_width) + 2.5 + settings.delay) / period;
+}
+
+Rig standard_rig(double period, uint32_t filter, uint32_t delay, uint32_t on_time,
+                 uint32_t positions) {
+  Rig rig;
+  rig.settings.positions = positions;
+  rig.settings.tp_width = filter;
+  rig.settings.rp_width = filter;
+  rig.settings.delay = delay;
+  rig.settings.on_time = on_time;
+  rig.plant.marks = static_cast<int>(positions);
+  rig.plant.period = period;
+  rig.plant.strike_offset = strike_offset_for(rig.settings, period);
+  // A multiple of 1/128 off the 1/64 grid: at a period of 64 clocks the drum is exactly
+  // periodic and never stands exactly on a mark's edge.
+  rig.plant.start_angle = 3.5546875;
+  return rig;
+}
+
+std::vector<uint32_t> blank_line(int columns) {
+  return std::vector<uint32_t>(static_cast<size_t>(columns), ENTRY_NO_PRINT);
+}
+
+std::vector<uint32_t> spread_line(int columns, uint32_t positions, uint32_t step,
+                                  uint32_t first) {
+  std::vector<uint32_t> line;
+  for (int k = 0; k < columns; ++k)
+    line.push_back(entry_print((first + step * static_cast<uint32_t>(k)) % positions));
+  return line;
+}
+
+void check_strikes(Harness& h, const std::vector<uint32_t>& entries, size_t first, bool exact,
+                   const std::string& what) {
+  const auto& strikes = h.plant().strikes();
+  std::vector<int> seen(entries.size(), 0);
+  const uint32_t lag = h.model().tp_width() + 1 + h.model().delay();
+  const auto& rises = h.plant().tp_rises();
+  for (size_t i = first; i < strikes.size(); ++i) {
+    const Strike& strike = strikes[i];
+    const std::string where = what + ": column " + std::to_string(strike.column) + " at clock " +
+                              std::to_string(strike.on_clock);
+    if (strike.column >= static_cast<int>(entries.size())) {
+      h.fail(where + ": no such column");
+      continue;
+    }
+    ++seen[static_cast<size_t>(strike.column)];
+    const uint32_t entry = entries[static_cast<size_t>(strike.column)];
+    if (!(entry & ENTRY_PRINT)) {
+      h.fail(where + ": struck with no print");
+      continue;
+    }
+    if (static_cast<uint32_t>(strike.character) != (entry & ENTRY_POS_MASK) ||
+        std::fabs(strike.misalign) > MISALIGN_LIMIT)
+      h.fail(where + ": character " + std::to_string(strike.character) + " (off by " +
+             std::to_string(strike.misalign) + ") under the hammer, wanted " +
+             std::to_string(entry & ENTRY_POS_MASK));
+    if (strike.on_clocks != 0 && strike.on_clocks != h.model().on_time())
+      h.fail(where + ": on for " + std::to_string(strike.on_clocks) + " clocks, ON_TIME " +
+             std::to_string(h.model().on_time()));
+    if (exact && (strike.on_clock < lag ||
+                  !std::binary_search(rises.begin(), rises.end(), strike.on_clock - lag)))
+      h.fail(where + ": not N + 1 + DELAY = " + std::to_string(lag) +
+             " clocks after a timing pulse's first edge");
+  }
+  for (size_t k = 0; k < entries.size(); ++k) {
+    const int wanted = (entries[k] & ENTRY_PRINT) ? 1 : 0;
+    if (seen[k] != wanted)
+      h.fail(what + ": column " + std::to_string(k) + " struck " + std::to_string(seen[k]) +
+             " times, wanted " + std::to_string(wanted));
+  }
+}
+
+std::vector<uint32_t> snapshot(Harness& h) {
+  std::vector<uint32_t> addrs;
+  for (uint32_t addr = ADDR_STATUS; addr <= ADDR_PARAMS; addr += 4) addrs.push_back(addr);
+  addrs.push_back(addr_attr(0));
+  addrs.push_back(addr_attr(1));
+  for (unsigned b = 0; b < NUM_BANKS; ++b)
+    for (int k = 0; k < h.columns(); ++k) addrs.push_back(addr_entry(b, static_cast<unsigned>(k)));
+  std::vector<uint32_t> data;
+  const std::vector<bool> acks = h.read_block(addrs, data);
+  for (size_t i = 0; i < acks.size(); ++i)
+    if (!acks[i]) h.fail("ERR on snapshot read of " + hex(addrs[i]));
+  return data;
+}
+
+void expect_same(Harness& h, const std::vector<uint32_t>& before,
+                 const std::vector<uint32_t>& after, const std::string& what) {
+  if (before.size() != after.size()) {
+    h.fail(what + ": snapshot sizes differ");
+    return;
+  }
+  for (size_t i = 0; i < before.size(); ++i)
+    if (before[i] != after[i])
+      h.fail(what + ": word " + std::to_string(i) + " changed from " + hex(before[i]) + " to " +
+             hex(after[i]));
+}
+
+bool wait_lines(Harness& h, uint64_t count, uint64_t max_cycles) {
+  const bool done =
+      h.wait_until([count](Harness& hh) { return hh.counts().line_done >= count; }, max_cycles);
+  if (!done)
+    h.fail("line " + std::to_string(count) + " not done in " + std::to_string(max_cycles) +
+           " clocks (model state " + std::to_string(h.model().state()) + ")");
+  return done;
+}
+
+uint32_t status_field(uint32_t status, unsigned lsb, uint32_t mask) {
+  return (status >> lsb) & mask;
+}
+
+}  // namespace pdrum_tb
