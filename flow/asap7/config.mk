@@ -16,7 +16,8 @@ export VERILOG_DEFINES = -DPCALC_ASAP7_MACROS
 export VERILOG_TOP_PARAMS = DIGITS $(PCALC_DIGITS)
 export SDC_FILE = $(PCALC_FLOW_DIR)/constraint.sdc
 
-# The SystemVerilog front end reads the interfaces and packages; ABC is left out and the
+# The SystemVerilog front end reads the interfaces and packages; -noabc skips the generic
+# ABC pass inside synth (the flow's own ABC mapping to ASAP7 cells still runs) and the
 # platform's adder map is emptied, so synthesis keeps the RTL's own carry structure.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -15,7 +15,8 @@ export VERILOG_INCLUDE_DIRS = $(PVFD_ROOT)/rtl
 export VERILOG_TOP_PARAMS = GRIDS $(PVFD_GRIDS)
 export SDC_FILE = $(PVFD_FLOW_DIR)/constraint.sdc
 
-# The SystemVerilog front end reads the interfaces and packages; ABC is left out and the
+# The SystemVerilog front end reads the interfaces and packages; -noabc skips the generic
+# ABC pass inside synth (the flow's own ABC mapping to ASAP7 cells still runs) and the
 # platform's adder map is emptied, as for pundit_calc.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
