@@ -1199,3 +1199,38 @@ Measured at every COLUMNS: one line per revolution when the feed fits (FEED_TIME
 longer. Not covered yet: LINE_REVS saturation at 31, a QUEUE at the edge of a STOP's
 flush, and code coverage.
 
+
+Physical
+--------
+
+``make pnr-drum`` runs the stock OpenROAD flow scripts on ``flow/drum/config.mk`` and
+``flow/drum/constraint.sdc`` in ``build/pnr-drum``; it is not one of the per-landing checks.
+The layout is made at COLUMNS = 24 (``PDRUM_COLUMNS``), the widest pick, cap and busy
+count; standard cells only, on a square core at 40% utilisation. One clock, ``clk_i``, at
+2500 ps; setup at the slow corner (WC: SS, NLDM, RVT), hold at the fast corner (BC: FF).
+Every port but the clock has a 500 ps delay, a fifth of the period: ``tp_i`` and ``rp_i``
+are asynchronous, but each one's only load is its first synchronizer flop, so they are
+timed like the other inputs rather than excepted. There are no timing exceptions.
+
+The pick keeps its depth off the pick clock: the position compare of every column runs a
+clock early, on ``tp_pos``, and the pick clock has the busy count, the room under
+MAX_SIMUL and a log2 COLUMNS prefix count of the matching columns. Behaviour is exactly
+as in *Firing*.
+
+One run of ``make pnr-drum`` on the RTL of this chapter gave:
+
+=============================== ==========================================================
+figure                          result
+=============================== ==========================================================
+setup, WC                       worst slack +836 ps, no violation; worst path: a timer's
+                                busy flag through the busy count, the cap and the pick to
+                                a timer's counter
+hold, BC                        worst slack +46 ps, no violation
+router DRC violations           0 (and no antenna violation)
+signal nets                     9,823, every one routed
+cells                           10,475 (taps and buffers included; 1,214 flops),
+                                1,361 um2 on a 3,862 um2 die
+slew, capacitance, fanout       no violation
+=============================== ==========================================================
+
+No gate-level simulation of the synthesized netlist has been run for this block.
