@@ -1,11 +1,14 @@
-pundit-calc specification
-=========================
+pundit-calc specification, version 1.0
+======================================
 
 pundit-calc is the logic die of a desk or handheld calculator: a BCD adder/subtractor with
 digit-level carry lookahead, a micro-programmed sequencer whose programs do multiply and
 divide, an eight-word register file, a 4x4 keypad scanner, a four-digit seven-segment
 display scanner and a 32-bit Wishbone B4 classic host port. One clock (400 MHz on ASAP7),
-one synchronous active-high reset.
+one synchronous active-high reset. Version 1.0 is the release of that block, pundit_calc,
+with its shipped micro-programs. The chapters after *Verification* describe the companion
+blocks of the same family (normalizer, display driver, keep-alive memory, print-drum
+sequencer), each usable alone and not yet released.
 
 The reference documents are the *VHDL circuit listings: adder, multiplier, divider,
 keyboard scan and display circuits* (sections 5-1 adder/subtractor, 5-2 multiplier, 5-3
