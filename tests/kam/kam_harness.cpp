@@ -2,7 +2,6 @@
 #include "kam_harness.h"
 
 #include <climits>
-#include <cstdio>
 
 #include "Vpundit_kam.h"
 #include "Vpundit_kam___024root.h"
@@ -11,7 +10,6 @@
 namespace pkam_tb {
 
 namespace {
-constexpr int RESPONSE_TIMEOUT = 8;
 constexpr size_t FAILURES_KEPT = 48;
 constexpr size_t MISMATCHES_REPORTED = 8;
 constexpr unsigned STORE_WORD_BITS = 32;
@@ -25,12 +23,6 @@ void set_command_args(int argc, char** argv) {
   g_argv = argv;
 }
 
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
-
 std::vector<KamTestEntry>& kam_tests() {
   static std::vector<KamTestEntry> registry;
   return registry;
@@ -42,7 +34,10 @@ struct Harness::Context {
 };
 
 Harness::Harness(int words, uint64_t seed, const std::string& name, Start start)
-    : sim_(new Context), words_(words), name_(name), model_(words), rng_state_(seed) {
+    : sim_(new Context), words_(words), name_(name), model_(words), rng_state_(seed),
+      bus_(pcom_tb::WbConfig{ADDR_WINDOW_MASK, SEL_ALL, "edges",
+                             /*flag_missing_response=*/true, /*poll_for_response=*/true},
+           pcom_tb::wb_host(*this)) {
   sim_->context.reset(new VerilatedContext);
   if (g_argc > 0) sim_->context->commandArgs(g_argc, g_argv);
   // Random initial state of every flop and of the storage, from the test's named seed.
@@ -169,63 +164,22 @@ void Harness::clock(int count) {
       const bool irq = top.irq_o;
       if (irq && !irq_last_) irq_rises_.push_back(cycles_);
       irq_last_ = irq;
-      const bool ack = top.wb_ack_o, err = top.wb_err_o;
-      bool answered_now = false;
-      if (ack && err) fail("wb_ack_o and wb_err_o high together");
-      if (ack || err) {
-        if (!cyc_at_last_edge_) {
-          fail("response in a clock after an edge with CYC low");
-        } else if (phase_ != Phase::ACTIVE) {
-          fail("response with no outstanding strobe");
-        } else {
-          answered_now = true;
-          phase_ = Phase::CLOSING;
-          answered_ = true;
-          response_ack_ = ack;
-          response_data_ = top.wb_dat_o;
-          accept_edge_ = cycles_;
-          if (strobe_age_ != 1)
-            fail("response after " + std::to_string(strobe_age_) + " edges to " +
-                 (drive_.we ? "write " : "read ") + hex(drive_.byte_addr));
-          if (err && top.wb_dat_o != 0) fail("ERR with non-zero wb_dat_o " + hex(top.wb_dat_o));
-        }
-      } else if (phase_ == Phase::ACTIVE && strobe_age_ >= 1 && strobe_age_ <= RESPONSE_TIMEOUT) {
-        fail("no response one clock after the strobe was taken, " + hex(drive_.byte_addr));
-        strobe_age_ = RESPONSE_TIMEOUT + 1;  // reported once
-      }
+      const bool ack = top.wb_ack_o;
+      const bool err = top.wb_err_o;
+      bus_.sample(ack, err, top.wb_dat_o, cycles_);
       for (auto& hook : hooks_) hook(*this);
-      if (phase_ == Phase::CLOSING && !answered_now) phase_ = Phase::IDLE;
+      bus_.end_sample();
     }
 
     // Drive for the coming rising edge.
     const bool reset_edge = top.por_i || top.rst_i;
-    if (pending_valid_ && phase_ == Phase::IDLE) {
-      drive_ = pending_;
-      pending_valid_ = false;
-      phase_ = Phase::ACTIVE;
-      strobe_age_ = 0;
-    }
-    if (phase_ == Phase::ACTIVE || phase_ == Phase::CLOSING) {
-      if (phase_ == Phase::ACTIVE && !reset_edge) ++strobe_age_;
-      const bool drop = phase_ == Phase::CLOSING && abort_next_;
-      top.wb_cyc_i = !drop;
-      top.wb_stb_i = !drop || abort_keep_stb_;
-      top.wb_we_i = drive_.we;
-      top.wb_adr_i = (drive_.byte_addr & ADDR_WINDOW_MASK) >> 2;
-      top.wb_dat_i = drive_.data;
-      top.wb_sel_i = drive_.sel;
-      if (drop) abort_next_ = false;
-    } else {
-      // Idle: CYC or STB alone, random request.
-      const unsigned qualifier = static_cast<unsigned>(rng() % 4);
-      top.wb_cyc_i = qualifier == 1;
-      top.wb_stb_i = qualifier == 2;
-      top.wb_we_i = rng() & 1;
-      top.wb_adr_i = static_cast<uint32_t>(rng()) & (ADDR_WINDOW_MASK >> 2);
-      top.wb_dat_i = static_cast<uint32_t>(rng());
-      top.wb_sel_i = static_cast<uint32_t>(rng()) & SEL_ALL;
-    }
-    cyc_at_last_edge_ = top.wb_cyc_i != 0;
+    const pcom_tb::WbDrive bus = bus_.drive(false, !reset_edge);
+    top.wb_cyc_i = bus.cyc;
+    top.wb_stb_i = bus.stb;
+    top.wb_we_i = bus.we;
+    top.wb_adr_i = bus.adr;
+    top.wb_dat_i = bus.dat;
+    top.wb_sel_i = bus.sel;
     top.eval();
 
     PortsIn in;
@@ -291,62 +245,13 @@ bool Harness::wait_ready(uint64_t max_cycles) {
   return ready;
 }
 
-void Harness::begin_transfer(bool we, uint32_t byte_addr, uint32_t data, unsigned sel) {
-  pending_ = Transfer{we, byte_addr, data, sel & SEL_ALL};
-  pending_valid_ = true;
-  answered_ = false;
-}
-
-bool Harness::finish_transfer(uint32_t* rdata) {
-  for (int n = 0; n < 4 * RESPONSE_TIMEOUT; ++n) {
-    if (!pending_valid_ && answered_) {
-      if (rdata) *rdata = response_ack_ ? response_data_ : 0;
-      return response_ack_;
-    }
-    clock(1);
-  }
-  fail(std::string("no response to ") + (pending_.we ? "write " : "read ") +
-       hex(pending_.byte_addr));
-  pending_valid_ = false;
-  phase_ = Phase::IDLE;
-  if (rdata) *rdata = 0;
-  return false;
-}
-
-bool Harness::transfer(const Transfer& request, uint32_t* rdata, bool held) {
-  if (!held && max_gap_ > 0) {
-    const int gap = static_cast<int>(rng() % static_cast<uint64_t>(max_gap_ + 1));
-    if (gap > 0) clock(gap);
-  }
-  begin_transfer(request.we, request.byte_addr, request.data, request.sel);
-  clock(1);
-  return finish_transfer(rdata);
-}
-
-bool Harness::write(uint32_t byte_addr, uint32_t data, unsigned sel) {
-  return transfer(Transfer{true, byte_addr, data, sel}, nullptr, false);
-}
-
-bool Harness::read(uint32_t byte_addr, uint32_t& data, unsigned sel) {
-  return transfer(Transfer{false, byte_addr, 0, sel}, &data, false);
-}
-
 std::vector<bool> Harness::block(const std::vector<Transfer>& transfers,
                                  std::vector<uint32_t>& data) {
-  std::vector<bool> responses;
-  data.assign(transfers.size(), 0);
-  for (size_t i = 0; i < transfers.size(); ++i)
-    responses.push_back(transfer(transfers[i], &data[i], i != 0));
-  return responses;
-}
-
-bool Harness::abort_transfer(bool we, uint32_t byte_addr, uint32_t data, bool keep_stb,
-                             int watch) {
-  abort_next_ = true;
-  abort_keep_stb_ = keep_stb;
-  const bool ack = transfer(Transfer{we, byte_addr, data, SEL_ALL}, nullptr, false);
-  clock(watch);  // a late response shows as a failure in clock()
-  return ack;
+  std::vector<pcom_tb::WbRequest> requests;
+  for (const Transfer& request : transfers)
+    requests.push_back(
+        pcom_tb::WbRequest{request.we, request.byte_addr, request.data, request.sel});
+  return bus_.block(requests, data);
 }
 
 void Harness::set(uint32_t byte_addr, uint32_t value) {

@@ -11,6 +11,8 @@
 #include <vector>
 
 #include "kam_code.h"
+#include "pcom_test_main.h"
+#include "pcom_wb_bfm.h"
 #include "kam_model.h"
 #include "kam_spec.h"
 
@@ -77,9 +79,13 @@ class Harness {
 
   // Wishbone BFM. A transfer issued with max_gap 0 is accepted at edge cycles() + 1; the
   // accepting edge of the last transfer is last_accept_edge().
-  void set_max_gap(int max_gap) { max_gap_ = max_gap < 0 ? 0 : max_gap; }
-  bool write(uint32_t byte_addr, uint32_t data, unsigned sel = SEL_ALL);  // true = ACK
-  bool read(uint32_t byte_addr, uint32_t& data, unsigned sel = SEL_ALL);  // true = ACK
+  void set_max_gap(int max_gap) { bus_.set_max_gap(max_gap); }
+  bool write(uint32_t byte_addr, uint32_t data, unsigned sel = SEL_ALL) {  // true = ACK
+    return bus_.write(byte_addr, data, sel);
+  }
+  bool read(uint32_t byte_addr, uint32_t& data, unsigned sel = SEL_ALL) {  // true = ACK
+    return bus_.read(byte_addr, data, sel);
+  }
   // Back-to-back transfers: each strobe is held straight through the previous response.
   struct Transfer {
     bool we = false;
@@ -90,11 +96,15 @@ class Harness {
   std::vector<bool> block(const std::vector<Transfer>& transfers, std::vector<uint32_t>& data);
   // One transfer whose master drops CYC (STB kept if keep_stb) in the response clock; then
   // watch clocks. A response after the CYC-low edge fails.
-  bool abort_transfer(bool we, uint32_t byte_addr, uint32_t data, bool keep_stb, int watch = 3);
+  bool abort_transfer(bool we, uint32_t byte_addr, uint32_t data, bool keep_stb, int watch = 3) {
+    return bus_.abort_transfer(we, byte_addr, data, keep_stb, watch);
+  }
   // Starts a transfer that the next clock() calls carry on; finish_transfer() waits for it.
-  void begin_transfer(bool we, uint32_t byte_addr, uint32_t data, unsigned sel = SEL_ALL);
-  bool finish_transfer(uint32_t* rdata = nullptr);
-  uint64_t last_accept_edge() const { return accept_edge_; }
+  void begin_transfer(bool we, uint32_t byte_addr, uint32_t data, unsigned sel = SEL_ALL) {
+    bus_.begin_transfer(pcom_tb::WbRequest{we, byte_addr, data, sel});
+  }
+  bool finish_transfer(uint32_t* rdata = nullptr) { return bus_.finish_transfer(rdata); }
+  uint64_t last_accept_edge() const { return bus_.last_accept_edge(); }
 
   // Convenience: each fails the test on an unexpected ERR.
   void set(uint32_t byte_addr, uint32_t value);
@@ -119,11 +129,9 @@ class Harness {
   bool expect_eq(const std::string& what, uint64_t expected, uint64_t actual);
 
  private:
-  bool transfer(const Transfer& request, uint32_t* rdata, bool held);
   void compare();
   void poke_entry(unsigned index, const Code& code);
 
-  enum class Phase { IDLE, ACTIVE, CLOSING };
   struct Context;
   std::unique_ptr<Context> sim_;
   int words_;
@@ -137,19 +145,7 @@ class Harness {
   std::vector<std::string> notes_;
   size_t failure_total_ = 0;
   size_t mismatches_ = 0;
-  int max_gap_ = 2;
-  Phase phase_ = Phase::IDLE;
-  Transfer drive_;
-  bool pending_valid_ = false;
-  Transfer pending_;
-  int strobe_age_ = 0;
-  bool abort_next_ = false;
-  bool abort_keep_stb_ = false;
-  bool cyc_at_last_edge_ = false;
-  bool response_ack_ = false;
-  bool answered_ = false;  // the last transfer begun has had its response
-  uint32_t response_data_ = 0;
-  uint64_t accept_edge_ = 0;
+  pcom_tb::WbMaster bus_;
   bool irq_last_ = false;
   std::vector<uint64_t> irq_rises_;
   int assert_errors_seen_ = 0;
@@ -159,12 +155,8 @@ class Harness {
 void set_command_args(int argc, char** argv);
 
 // Test registration: main() runs every registered test, or those named with --test NAME.
-using KamTestFn = void (*)(int words, std::vector<std::string>& failures,
-                           std::vector<std::string>& notes);
-struct KamTestEntry {
-  const char* name;
-  KamTestFn fn;
-};
+using KamTestFn = ::pcom_tb::TestFn;
+using KamTestEntry = ::pcom_tb::TestEntry;
 std::vector<KamTestEntry>& kam_tests();
 struct KamTestRegistrar {
   KamTestRegistrar(const char* name, KamTestFn fn) { kam_tests().push_back({name, fn}); }
@@ -176,6 +168,6 @@ struct KamTestRegistrar {
   static void name(int words, std::vector<std::string>& failures,                \
                    std::vector<std::string>& notes)
 
-std::string hex(uint64_t value);
+using ::pcom_tb::hex;
 
 }  // namespace pkam_tb

@@ -7,8 +7,8 @@ KAM_TEST_WORDS := 8 32 64
 KAM_TEST_BUILD := $(BUILD)/kam
 KAM_TEST_RTL ?= $(shell grep -v -e '^\s*\#' -e '^\s*$$' rtl/kam/files.f)
 KAM_TEST_CHECKERS := $(sort $(wildcard tests/common/checkers/*.sv tests/kam/checkers/*.sv))
-KAM_TEST_CPP := $(abspath $(sort $(wildcard tests/kam/*.cpp)))
-KAM_TEST_HEADERS := $(sort $(wildcard tests/kam/*.h))
+KAM_TEST_CPP := $(abspath $(sort $(wildcard tests/kam/*.cpp tests/common/*.cpp)))
+KAM_TEST_HEADERS := $(sort $(wildcard tests/kam/*.h tests/common/*.h))
 KAM_TEST_BINS := $(foreach w,$(KAM_TEST_WORDS),$(KAM_TEST_BUILD)/w$(w)/Vpundit_kam)
 
 # The last -j wins over the shared flags: three compile jobs at most.
@@ -16,7 +16,7 @@ $(KAM_TEST_BUILD)/w%/Vpundit_kam: $(KAM_TEST_RTL) $(KAM_TEST_CHECKERS) $(KAM_TES
   $(KAM_TEST_HEADERS) tests/kam/test.mk
 	@mkdir -p $(@D)
 	@$(VERILATOR) $(VERILATOR_TEST_FLAGS) -j 3 --top-module pundit_kam -GWORDS=$* \
-	  -Mdir $(@D) -o Vpundit_kam -CFLAGS "-DPKAM_WORDS=$* -I$(CURDIR)/tests/kam" \
+	  -Mdir $(@D) -o Vpundit_kam -CFLAGS "-DPKAM_WORDS=$* -I$(CURDIR)/tests/kam -I$(CURDIR)/tests/common" \
 	  $(KAM_TEST_RTL) $(KAM_TEST_CHECKERS) $(KAM_TEST_CPP) >$(@D)/build.log 2>&1 \
 	  || { tail -30 $(@D)/build.log; echo "FAIL kam.build WORDS=$*"; exit 1; }
 	@rm -f $(@D)/*.o $(@D)/*.d

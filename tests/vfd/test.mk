@@ -6,8 +6,8 @@ VFD_TEST_GRIDS := 2 12 16
 VFD_TEST_BUILD := $(BUILD)/vfd
 VFD_TEST_RTL := $(shell grep -v -e '^\s*\#' -e '^\s*$$' rtl/vfd/files.f)
 VFD_TEST_CHECKERS := $(sort $(wildcard tests/common/checkers/*.sv tests/vfd/checkers/*.sv))
-VFD_TEST_CPP := $(abspath $(sort $(wildcard tests/vfd/*.cpp)))
-VFD_TEST_HEADERS := $(sort $(wildcard tests/vfd/*.h))
+VFD_TEST_CPP := $(abspath $(sort $(wildcard tests/vfd/*.cpp tests/common/*.cpp)))
+VFD_TEST_HEADERS := $(sort $(wildcard tests/vfd/*.h tests/common/*.h))
 VFD_TEST_BINS := $(foreach g,$(VFD_TEST_GRIDS),$(VFD_TEST_BUILD)/g$(g)/Vpundit_vfd)
 
 # The last -j wins over the shared flags: three compile jobs at most.
@@ -15,7 +15,7 @@ $(VFD_TEST_BUILD)/g%/Vpundit_vfd: $(VFD_TEST_RTL) $(VFD_TEST_CHECKERS) $(VFD_TES
   $(VFD_TEST_HEADERS) tests/vfd/test.mk
 	@mkdir -p $(@D)
 	@$(VERILATOR) $(VERILATOR_TEST_FLAGS) -j 3 --top-module pundit_vfd -GGRIDS=$* \
-	  -Mdir $(@D) -o Vpundit_vfd -CFLAGS "-DPVFD_GRIDS=$* -I$(CURDIR)/tests/vfd" \
+	  -Mdir $(@D) -o Vpundit_vfd -CFLAGS "-DPVFD_GRIDS=$* -I$(CURDIR)/tests/vfd -I$(CURDIR)/tests/common" \
 	  $(VFD_TEST_RTL) $(VFD_TEST_CHECKERS) $(VFD_TEST_CPP) >$(@D)/build.log 2>&1 \
 	  || { tail -30 $(@D)/build.log; echo "FAIL vfd.build GRIDS=$*"; exit 1; }
 	@rm -f $(@D)/*.o $(@D)/*.d

@@ -2,7 +2,6 @@
 #include "vfd_harness.h"
 
 #include <climits>
-#include <cstdio>
 
 #include "Vpundit_vfd.h"
 #include "verilated.h"
@@ -10,7 +9,6 @@
 namespace pvfd_tb {
 
 namespace {
-constexpr int RESPONSE_TIMEOUT = 8;
 constexpr size_t FAILURES_KEPT = 48;
 constexpr size_t MISMATCHES_REPORTED = 8;
 constexpr uint64_t SWAP_TIMEOUT_FRAMES = 3;
@@ -21,12 +19,6 @@ char** g_argv = nullptr;
 void set_command_args(int argc, char** argv) {
   g_argc = argc;
   g_argv = argv;
-}
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
 }
 
 std::vector<VfdTestEntry>& vfd_tests() {
@@ -41,7 +33,10 @@ struct Harness::Context {
 
 Harness::Harness(int grids, uint64_t seed, const std::string& name)
     : sim_(new Context), grids_(grids), name_(name), model_(grids), tube_(grids),
-      rng_state_(seed) {
+      rng_state_(seed),
+      bus_(pcom_tb::WbConfig{ADDR_WINDOW_MASK, SEL_ALL, "wait states",
+                             /*flag_missing_response=*/false, /*poll_for_response=*/false},
+           pcom_tb::wb_host(*this)) {
   sim_->context.reset(new VerilatedContext);
   if (g_argc > 0) sim_->context->commandArgs(g_argc, g_argv);
   // Random initial state of every flop, from the test's named seed.
@@ -132,58 +127,21 @@ void Harness::clock(int count) {
           fail("tube: " + tube_.faults()[i]);
         tube_faults_seen_ = tube_.faults().size();
       }
-      const bool ack = top.wb_ack_o, err = top.wb_err_o;
-      bool answered_now = false;
-      if (ack && err) fail("wb_ack_o and wb_err_o high together");
-      if (ack || err) {
-        if (!cyc_at_last_edge_) {
-          fail("response in a clock after an edge with CYC low");
-        } else if (phase_ != Phase::ACTIVE) {
-          fail("response with no outstanding strobe");
-        } else {
-          answered_now = true;
-          phase_ = Phase::CLOSING;
-          response_ack_ = ack;
-          response_data_ = top.wb_dat_o;
-          accept_edge_ = cycles_;
-          if (strobe_age_ != 1)
-            fail("response after " + std::to_string(strobe_age_) + " wait states to " +
-                 (drive_.we ? "write " : "read ") + hex(drive_.byte_addr));
-          if (err && top.wb_dat_o != 0) fail("ERR with non-zero wb_dat_o " + hex(top.wb_dat_o));
-        }
-      }
+      const bool ack = top.wb_ack_o;
+      const bool err = top.wb_err_o;
+      bus_.sample(ack, err, top.wb_dat_o, cycles_);
       for (auto& hook : hooks_) hook(*this);
-      if (phase_ == Phase::CLOSING && !answered_now) phase_ = Phase::IDLE;
+      bus_.end_sample();
     }
 
     // Drive for the coming rising edge.
-    if (pending_valid_ && phase_ == Phase::IDLE && !in_reset_) {
-      drive_ = pending_;
-      pending_valid_ = false;
-      phase_ = Phase::ACTIVE;
-      strobe_age_ = 0;
-    }
-    if (phase_ == Phase::ACTIVE || phase_ == Phase::CLOSING) {
-      if (phase_ == Phase::ACTIVE) ++strobe_age_;
-      const bool drop = phase_ == Phase::CLOSING && abort_next_;
-      top.wb_cyc_i = !drop;
-      top.wb_stb_i = !drop || abort_keep_stb_;
-      top.wb_we_i = drive_.we;
-      top.wb_adr_i = (drive_.byte_addr & ADDR_WINDOW_MASK) >> 2;
-      top.wb_dat_i = drive_.data;
-      top.wb_sel_i = drive_.sel;
-      if (drop) abort_next_ = false;
-    } else {
-      // Idle: CYC or STB alone, random request.
-      const unsigned qualifier = static_cast<unsigned>(rng() % 4);
-      top.wb_cyc_i = qualifier == 1;
-      top.wb_stb_i = qualifier == 2;
-      top.wb_we_i = rng() & 1;
-      top.wb_adr_i = static_cast<uint32_t>(rng()) & (ADDR_WINDOW_MASK >> 2);
-      top.wb_dat_i = static_cast<uint32_t>(rng());
-      top.wb_sel_i = static_cast<uint32_t>(rng()) & SEL_ALL;
-    }
-    cyc_at_last_edge_ = top.wb_cyc_i != 0;
+    const pcom_tb::WbDrive bus = bus_.drive(in_reset_, true);
+    top.wb_cyc_i = bus.cyc;
+    top.wb_stb_i = bus.stb;
+    top.wb_we_i = bus.we;
+    top.wb_adr_i = bus.adr;
+    top.wb_dat_i = bus.dat;
+    top.wb_sel_i = bus.sel;
     top.eval();
 
     PortsIn in;
@@ -215,8 +173,7 @@ void Harness::run_to(uint64_t edge) {
 
 void Harness::reset(int count) {
   in_reset_ = true;
-  pending_valid_ = false;
-  phase_ = Phase::IDLE;
+  bus_.clear();
   sim_->top->rst_i = 1;
   clock(count);
   sim_->top->rst_i = 0;
@@ -229,63 +186,6 @@ bool Harness::wait_until(const std::function<bool(Harness&)>& cond, uint64_t max
     clock(1);
   }
   return cond(*this);
-}
-
-bool Harness::transfer(bool we, uint32_t byte_addr, uint32_t data, unsigned sel,
-                       uint32_t* rdata, bool held) {
-  if (!held && max_gap_ > 0) {
-    const int gap = static_cast<int>(rng() % static_cast<uint64_t>(max_gap_ + 1));
-    if (gap > 0) clock(gap);
-  }
-  pending_ = Request{we, byte_addr, data, sel & SEL_ALL};
-  pending_valid_ = true;
-  for (int n = 0; n < RESPONSE_TIMEOUT + 2; ++n) {
-    clock(1);
-    if (!pending_valid_ && phase_ == Phase::CLOSING) {
-      if (rdata) *rdata = response_ack_ ? response_data_ : 0;
-      return response_ack_;
-    }
-  }
-  fail(std::string("no response to ") + (we ? "write " : "read ") + hex(byte_addr));
-  pending_valid_ = false;
-  phase_ = Phase::IDLE;
-  if (rdata) *rdata = 0;
-  return false;
-}
-
-bool Harness::write(uint32_t byte_addr, uint32_t data, unsigned sel) {
-  return transfer(true, byte_addr, data, sel, nullptr, false);
-}
-
-bool Harness::read(uint32_t byte_addr, uint32_t& data) {
-  return transfer(false, byte_addr, 0, SEL_ALL, &data, false);
-}
-
-std::vector<bool> Harness::write_block(
-    const std::vector<std::pair<uint32_t, uint32_t>>& transfers) {
-  std::vector<bool> responses;
-  for (size_t i = 0; i < transfers.size(); ++i)
-    responses.push_back(
-        transfer(true, transfers[i].first, transfers[i].second, SEL_ALL, nullptr, i != 0));
-  return responses;
-}
-
-std::vector<bool> Harness::read_block(const std::vector<uint32_t>& byte_addrs,
-                                      std::vector<uint32_t>& data) {
-  std::vector<bool> responses;
-  data.assign(byte_addrs.size(), 0);
-  for (size_t i = 0; i < byte_addrs.size(); ++i)
-    responses.push_back(transfer(false, byte_addrs[i], 0, SEL_ALL, &data[i], i != 0));
-  return responses;
-}
-
-bool Harness::abort_transfer(bool we, uint32_t byte_addr, uint32_t data, bool keep_stb,
-                             int watch) {
-  abort_next_ = true;
-  abort_keep_stb_ = keep_stb;
-  const bool ack = transfer(we, byte_addr, data, SEL_ALL, nullptr, false);
-  clock(watch);  // a late response shows as a failure in clock()
-  return ack;
 }
 
 void Harness::set(uint32_t byte_addr, uint32_t value) {

@@ -10,6 +10,8 @@
 #include <vector>
 
 #include "tube_capture.h"
+#include "pcom_test_main.h"
+#include "pcom_wb_bfm.h"
 #include "vfd_model.h"
 #include "vfd_spec.h"
 
@@ -61,17 +63,27 @@ class Harness {
 
   // Wishbone BFM. The accepting edge of the last transfer is last_accept_edge(); a transfer
   // started with max_gap 0 is accepted at edge cycles() + 1.
-  void set_max_gap(int max_gap) { max_gap_ = max_gap < 0 ? 0 : max_gap; }
-  bool write(uint32_t byte_addr, uint32_t data, unsigned sel = SEL_ALL);  // true = ACK
-  bool read(uint32_t byte_addr, uint32_t& data);                           // true = ACK
-  std::vector<bool> write_block(const std::vector<std::pair<uint32_t, uint32_t>>& transfers);
+  void set_max_gap(int max_gap) { bus_.set_max_gap(max_gap); }
+  bool write(uint32_t byte_addr, uint32_t data, unsigned sel = SEL_ALL) {  // true = ACK
+    return bus_.write(byte_addr, data, sel);
+  }
+  bool read(uint32_t byte_addr, uint32_t& data) {  // true = ACK
+    return bus_.read(byte_addr, data, SEL_ALL);
+  }
+  std::vector<bool> write_block(const std::vector<std::pair<uint32_t, uint32_t>>& transfers) {
+    return bus_.write_block(transfers);
+  }
   std::vector<bool> read_block(const std::vector<uint32_t>& byte_addrs,
-                               std::vector<uint32_t>& data);
+                               std::vector<uint32_t>& data) {
+    return bus_.read_block(byte_addrs, data);
+  }
   // One transfer whose master drops CYC (STB kept if keep_stb) in the response clock; then
   // watch clocks. Returns whether ACK came; a response after the CYC-low edge fails.
-  bool abort_transfer(bool we, uint32_t byte_addr, uint32_t data, bool keep_stb, int watch = 3);
-  uint64_t last_accept_edge() const { return accept_edge_; }
-  uint32_t last_read_data() const { return response_data_; }
+  bool abort_transfer(bool we, uint32_t byte_addr, uint32_t data, bool keep_stb, int watch = 3) {
+    return bus_.abort_transfer(we, byte_addr, data, keep_stb, watch);
+  }
+  uint64_t last_accept_edge() const { return bus_.last_accept_edge(); }
+  uint32_t last_read_data() const { return bus_.last_read_data(); }
 
   // Convenience: each fails the test on an unexpected ERR.
   void set(uint32_t byte_addr, uint32_t value);
@@ -92,17 +104,8 @@ class Harness {
   void check_tube();
 
  private:
-  bool transfer(bool we, uint32_t byte_addr, uint32_t data, unsigned sel, uint32_t* rdata,
-                bool held);
   void compare_outputs();
 
-  enum class Phase { IDLE, ACTIVE, CLOSING };
-  struct Request {
-    bool we = false;
-    uint32_t byte_addr = 0;
-    uint32_t data = 0;
-    unsigned sel = 0;
-  };
   struct Context;
   std::unique_ptr<Context> sim_;
   int grids_;
@@ -119,18 +122,7 @@ class Harness {
   size_t failure_total_ = 0;
   size_t mismatches_ = 0;
   size_t tube_faults_seen_ = 0;
-  int max_gap_ = 2;
-  Phase phase_ = Phase::IDLE;
-  Request drive_;
-  bool pending_valid_ = false;
-  Request pending_;
-  int strobe_age_ = 0;
-  bool abort_next_ = false;   // drop CYC in the response clock of the coming transfer
-  bool abort_keep_stb_ = false;
-  bool cyc_at_last_edge_ = false;
-  bool response_ack_ = false;
-  uint32_t response_data_ = 0;
-  uint64_t accept_edge_ = 0;
+  pcom_tb::WbMaster bus_;
   int assert_errors_seen_ = 0;
 };
 
@@ -138,12 +130,8 @@ class Harness {
 void set_command_args(int argc, char** argv);
 
 // Test registration: main() runs every registered test, or those named with --test NAME.
-using VfdTestFn = void (*)(int grids, std::vector<std::string>& failures,
-                           std::vector<std::string>& notes);
-struct VfdTestEntry {
-  const char* name;
-  VfdTestFn fn;
-};
+using VfdTestFn = ::pcom_tb::TestFn;
+using VfdTestEntry = ::pcom_tb::TestEntry;
 std::vector<VfdTestEntry>& vfd_tests();
 struct VfdTestRegistrar {
   VfdTestRegistrar(const char* name, VfdTestFn fn) { vfd_tests().push_back({name, fn}); }
@@ -155,6 +143,6 @@ struct VfdTestRegistrar {
   static void name(int grids, std::vector<std::string>& failures,                \
                    std::vector<std::string>& notes)
 
-std::string hex(uint64_t value);
+using ::pcom_tb::hex;
 
 }  // namespace pvfd_tb
