@@ -872,7 +872,8 @@ no SLD or SRD with rd equal to rs issues (``useq.no_issue_double_shift_same``); 
 high while an instruction is in X; a host register write only while halted (the ERR rules).
 The proof uses ``rd_seen`` and ``rs_seen`` in ``pcalc_exec`` besides the interfaces.
 ``tests/checkers/pcalc_exec_formal_twins.sv``, bound into ``pundit_calc`` by
-``pcalc_exec_formal_twins_bind.sv``, holds the same shadow and the seven properties as
+``pcalc_exec_formal_twins_bind.sv``, instantiates the same shadow module
+(``tests/checkers/pcalc_exec_shadow.sv``, shared with the proof) and holds the seven properties as
 concurrent assertions, and asserts the four assumptions on the real block, so every
 top-level test checks them.
 

@@ -31,9 +31,9 @@ timeout 300
 abc pdr
 
 [script]
-d3: read_slang --top pcalc_formal_exec_top -G DIGITS=3 pcalc_pkg.sv pcalc_issue_if.sv pcalc_rf_if.sv pcalc_rf_host_if.sv pcalc_key_if.sv pcalc_disp_if.sv pcalc_alu_prefix.sv pcalc_alu_digit.sv pcalc_alu.sv pcalc_exec.sv pcalc_regfile.sv pcalc_formal_exec_props.sv pcalc_formal_exec_top.sv
-d4: read_slang --top pcalc_formal_exec_top -G DIGITS=4 pcalc_pkg.sv pcalc_issue_if.sv pcalc_rf_if.sv pcalc_rf_host_if.sv pcalc_key_if.sv pcalc_disp_if.sv pcalc_alu_prefix.sv pcalc_alu_digit.sv pcalc_alu.sv pcalc_exec.sv pcalc_regfile.sv pcalc_formal_exec_props.sv pcalc_formal_exec_top.sv
-d12: read_slang --top pcalc_formal_exec_top -G DIGITS=12 pcalc_pkg.sv pcalc_issue_if.sv pcalc_rf_if.sv pcalc_rf_host_if.sv pcalc_key_if.sv pcalc_disp_if.sv pcalc_alu_prefix.sv pcalc_alu_digit.sv pcalc_alu.sv pcalc_exec.sv pcalc_regfile.sv pcalc_formal_exec_props.sv pcalc_formal_exec_top.sv
+d3: read_slang --top pcalc_formal_exec_top -G DIGITS=3 pcalc_pkg.sv pcalc_issue_if.sv pcalc_rf_if.sv pcalc_rf_host_if.sv pcalc_key_if.sv pcalc_disp_if.sv pcalc_alu_prefix.sv pcalc_alu_digit.sv pcalc_alu.sv pcalc_exec.sv pcalc_regfile.sv pcalc_exec_shadow.sv pcalc_formal_exec_props.sv pcalc_formal_exec_top.sv
+d4: read_slang --top pcalc_formal_exec_top -G DIGITS=4 pcalc_pkg.sv pcalc_issue_if.sv pcalc_rf_if.sv pcalc_rf_host_if.sv pcalc_key_if.sv pcalc_disp_if.sv pcalc_alu_prefix.sv pcalc_alu_digit.sv pcalc_alu.sv pcalc_exec.sv pcalc_regfile.sv pcalc_exec_shadow.sv pcalc_formal_exec_props.sv pcalc_formal_exec_top.sv
+d12: read_slang --top pcalc_formal_exec_top -G DIGITS=12 pcalc_pkg.sv pcalc_issue_if.sv pcalc_rf_if.sv pcalc_rf_host_if.sv pcalc_key_if.sv pcalc_disp_if.sv pcalc_alu_prefix.sv pcalc_alu_digit.sv pcalc_alu.sv pcalc_exec.sv pcalc_regfile.sv pcalc_exec_shadow.sv pcalc_formal_exec_props.sv pcalc_formal_exec_top.sv
 prep -top pcalc_formal_exec_top
 fwd_rd: chformal -assert -remove t:$check c:*.p_fwd_rd %d
 fwd_rs: chformal -assert -remove t:$check c:*.p_fwd_rs %d
@@ -56,5 +56,6 @@ select -assert-count 1 t:$check c:*.p_* %i
 ../../rtl/pcalc_alu.sv
 ../../rtl/pcalc_exec.sv
 ../../rtl/pcalc_regfile.sv
+../checkers/pcalc_exec_shadow.sv
 pcalc_formal_exec_props.sv
 pcalc_formal_exec_top.sv

@@ -39,141 +39,70 @@ module pcalc_formal_exec_props
     input logic [HOST_W-1:0] host_rdata
 );
 
-  localparam int WORD_W = DIGIT_W * DIGITS;
-  localparam int WIDE_W = DIGIT_W * DIGITS_MAX;
-  // Digits in one host word, and in one byte lane of it.
-  localparam int HALF_DIGITS = HOST_W / DIGIT_W;
-  localparam int LANE_DIGITS = 2;
-  localparam logic [DIGIT_W-1:0] DIGIT_MAX_BCD = 4'd9;
-
   // The solver starts every register at any value except this one, so the first clock is
   // in reset and the proof covers every state reachable from reset. The initial value is
   // the formal start state, which a reset cannot give.
   /* verilator lint_off PROCASSINIT */
   logic past_valid_q = 1'b0;
   /* verilator lint_on PROCASSINIT */
-
-  // Shadow register file. Storage is not reset, so a digit is unknown until a write names
-  // it; only known digits are compared, and reset forgets them all.
-  logic [NUM_REGS-1:0][WORD_W-1:0] arch_q;
-  logic [NUM_REGS-1:0][DIGITS-1:0] known_q;
-  logic [NUM_REGS-1:0][WORD_W-1:0] arch_next;  // after this clock's committed writes
-  logic [NUM_REGS-1:0][DIGITS-1:0] known_next;
-  logic [DIGITS-1:0] host_digit_write;
   logic x_pending_q;  // an instruction issued last clock is in X now
   logic host_wrote_q;  // the host wrote at the last edge
 
-  // Host write as the address map defines it: half 0 holds digits 7..0, half 1 digits
-  // 15..8, byte lane n digits 2n+1..2n; digits at or above DIGITS have no storage.
-  always_comb begin
-    for (int digit = 0; digit < DIGITS; digit++) begin
-      host_digit_write[digit] = host_we && (host_half == (digit >= HALF_DIGITS))
-          && host_byte_en[(digit % HALF_DIGITS) / LANE_DIGITS];
-    end
-  end
-
-  // The sequencer never writes one register on both ports (assumed below) nor while the
-  // host writes, so the order of the updates does not matter.
-  always_comb begin
-    arch_next  = arch_q;
-    known_next = known_q;
-    for (int digit = 0; digit < DIGITS; digit++) begin
-      if (host_digit_write[digit]) begin
-        arch_next[host_reg_idx][DIGIT_W*digit+:DIGIT_W] =
-            host_wdata[DIGIT_W*(digit%HALF_DIGITS)+:DIGIT_W];
-        known_next[host_reg_idx][digit] = 1'b1;
-      end
-    end
-    if (we_a) begin
-      arch_next[wr_idx_a]  = wr_data_a;
-      known_next[wr_idx_a] = '1;
-    end
-    if (we_b) begin
-      arch_next[wr_idx_b]  = wr_data_b;
-      known_next[wr_idx_b] = '1;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     past_valid_q <= 1'b1;
-    arch_q <= arch_next;
     if (rst_i) begin
-      known_q <= '0;
-      x_pending_q <= 1'b0;
+      x_pending_q  <= 1'b0;
       host_wrote_q <= 1'b0;
     end else begin
-      known_q <= known_next;
-      x_pending_q <= issue;
+      x_pending_q  <= issue;
       host_wrote_q <= host_we;
     end
   end
 
-  function automatic logic [WORD_W-1:0] known_bits(input logic [DIGITS-1:0] known);
-    logic [WORD_W-1:0] bits;
-    for (int digit = 0; digit < DIGITS; digit++) begin
-      bits[DIGIT_W*digit+:DIGIT_W] = {DIGIT_W{known[digit]}};
-    end
-    return bits;
-  endfunction
-
-  function automatic logic known_not_bcd(input logic [WORD_W-1:0] word,
-                                         input logic [DIGITS-1:0] known);
-    logic bad;
-    bad = 1'b0;
-    for (int digit = 0; digit < DIGITS; digit++) begin
-      bad = bad || (known[digit] && (word[DIGIT_W*digit+:DIGIT_W] > DIGIT_MAX_BCD));
-    end
-    return bad;
-  endfunction
-
-  // D stage: operands against the state after the instruction in X commits.
-  logic rd_written;  // X writes rd in this clock, so D sees the forwarded value
-  logic rs_written;
-  logic [WORD_W-1:0] rs_known_bits;
+  // The shadow register file and its comparisons, shared with the concurrent twins.
   logic rd_mismatch;
   logic rs_mismatch;
   logic rs_digits_mismatch;
   logic rd_check_wrong;
   logic rs_check_wrong;
-
-  assign rd_written = (we_a && wr_idx_a == d_rd) || (we_b && wr_idx_b == d_rd);
-  assign rs_written = (we_a && wr_idx_a == d_rs) || (we_b && wr_idx_b == d_rs);
-  assign rd_mismatch = |((rd_seen ^ arch_next[d_rd]) & known_bits(known_next[d_rd]));
-  assign rs_known_bits = known_bits(known_next[d_rs]);
-  assign rs_mismatch = |((rs_seen ^ arch_next[d_rs]) & rs_known_bits);
-  assign rs_digits_mismatch = |(({d_rs_digit1, d_rs_digit0} ^ arch_next[d_rs][2*DIGIT_W-1:0])
-      & rs_known_bits[2*DIGIT_W-1:0]);
-  // Only a value read from the register file is checked: a forwarded one never flags, a
-  // known digit over 9 always does, and a fully known BCD word never does.
-  assign rd_check_wrong = rd_written ? d_rd_bad : (known_not_bcd(
-      arch_q[d_rd], known_q[d_rd]
-  ) ? !d_rd_bad : (&known_q[d_rd] && d_rd_bad));
-  assign rs_check_wrong = rs_written ? d_rs_bad : (known_not_bcd(
-      arch_q[d_rs], known_q[d_rs]
-  ) ? !d_rs_bad : (&known_q[d_rs] && d_rs_bad));
-
-  // Every read port against the shadow; the host port reads digits at or above DIGITS as 0.
-  logic [WIDE_W-1:0] host_arch_wide;
-  logic [WIDE_W-1:0] host_known_wide;
-  logic [HOST_W-1:0] host_expected;
-  logic [HOST_W-1:0] host_compared;
   logic reads_mismatch;
 
-  always_comb begin
-    host_arch_wide = '0;
-    host_arch_wide[WORD_W-1:0] = arch_q[host_reg_idx];
-    host_known_wide = '1;
-    host_known_wide[WORD_W-1:0] = known_bits(known_q[host_reg_idx]);
-  end
-
-  assign host_expected = host_half ? host_arch_wide[2*HOST_W-1:HOST_W] : host_arch_wide[HOST_W-1:0];
-  assign host_compared = host_half ? host_known_wide[2*HOST_W-1:HOST_W]
-                                   : host_known_wide[HOST_W-1:0];
-  assign reads_mismatch = |((rd_data_a ^ arch_q[rd_idx_a]) & known_bits(
-      known_q[rd_idx_a]
-  )) || |((rd_data_b ^ arch_q[rd_idx_b]) & known_bits(
-      known_q[rd_idx_b]
-  )) || |((host_rdata ^ host_expected) & host_compared);
+  pcalc_exec_shadow #(
+      .DIGITS(DIGITS)
+  ) u_shadow (
+      .clk_i(clk_i),
+      .rst_i(rst_i),
+      .d_rd(d_rd),
+      .d_rs(d_rs),
+      .d_rd_bad(d_rd_bad),
+      .d_rs_bad(d_rs_bad),
+      .d_rs_digit0(d_rs_digit0),
+      .d_rs_digit1(d_rs_digit1),
+      .rd_seen(rd_seen),
+      .rs_seen(rs_seen),
+      .rd_idx_a(rd_idx_a),
+      .rd_data_a(rd_data_a),
+      .rd_idx_b(rd_idx_b),
+      .rd_data_b(rd_data_b),
+      .we_a(we_a),
+      .wr_idx_a(wr_idx_a),
+      .wr_data_a(wr_data_a),
+      .we_b(we_b),
+      .wr_idx_b(wr_idx_b),
+      .wr_data_b(wr_data_b),
+      .host_reg_idx(host_reg_idx),
+      .host_half(host_half),
+      .host_we(host_we),
+      .host_byte_en(host_byte_en),
+      .host_wdata(host_wdata),
+      .host_rdata(host_rdata),
+      .rd_mismatch(rd_mismatch),
+      .rs_mismatch(rs_mismatch),
+      .rs_digits_mismatch(rs_digits_mismatch),
+      .rd_check_wrong(rd_check_wrong),
+      .rs_check_wrong(rs_check_wrong),
+      .reads_mismatch(reads_mismatch)
+  );
 
   logic d_stage;
   logic double_shift;
