@@ -1242,3 +1242,25 @@ pundit_calc's ``make pnr`` it is not one of the per-landing checks.
 The path that sets the clock is the one the chapter puts in one clock: a memory-window
 address through the port select, the 65-entry read mux, the syndrome trees, the column
 match and the verdict to the write enable of the entry written back.
+
+One run, on the RTL as it stands, to the end. Figures from the flow's final reports, with
+extracted parasitics:
+
+============================== ==================================================
+figure                         value
+============================== ==================================================
+worst setup slack, WC          +143 ps (minimum period 2357 ps, 424 MHz); TNS 0
+worst hold slack, BC           +50 ps; TNS 0
+setup and hold violations      0 and 0
+router DRC violations          0 after the last iteration
+antenna violations             0
+nets routed                    26,046 of 26,046 (global and detailed route)
+standard cells                 27,717 (4,978 flops), 4,129 um^2 at 41% of a
+                               10,007 um^2 core
+============================== ==================================================
+
+The worst setup path starts at ``wb_adr_i`` and ends at a storage flop: the host read's
+write-back path above. The worst register-to-register path, +286 ps, runs from the
+controller state to a storage flop; the worst hold path is the power-fail synchronizer's
+first flop to its second. Not yet run: a layout at WORDS = 8 or 32, and a gate-level
+simulation of the netlist.

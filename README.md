@@ -94,9 +94,8 @@ released.
   bad signature clears the memory and sets MEMORY_LOST), 64-bit words as two Wishbone
   words with no torn commit, background scrub, error injection, and writes locked a
   grace time after power fail, exact to the clock; checked against a model with its own
-  encoder at WORDS 8, 32 and 64. `make pnr-kam` at WORDS 64 (27,819 cells after
-  synthesis) reached global routing with +136 ps setup (WC) and +51 ps hold (BC); its
-  detailed routing has not finished (known issues).
+  encoder at WORDS 8, 32 and 64. `make pnr-kam` at WORDS 64: +143 ps setup (WC), +50 ps
+  hold (BC), 0 DRC, 27,717 cells.
 - **pundit_drum** (`make test-drum`): two-bank line buffer, synchronizer and glitch
   filter on each sensor, position tracker with the count checked every revolution,
   hammer scheduler that keeps at most MAX_SIMUL pulse timers busy, exact delay and
@@ -181,10 +180,9 @@ Companion blocks:
   counter, as the block's rules require, unlike the family's "ERR has no side effect"; a
   stored word of all zeros decodes as valid, so only the signature catches storage stuck
   at zero.
-- pundit_kam: the one `make pnr-kam` run (WORDS 64) has no routed figures: detailed
-  routing of the 4,680 storage flops and their read mux was still removing violations
-  (8,939 after the first pass, 1,563 after the second) when this release was cut; the
-  figures above are the global-route estimates.
+- pundit_kam: the setup margin at WORDS 64 is thin (+143 ps of 2500 ps, `make
+  pnr-kam`): the worst path runs from the address through the 65-entry read mux and the
+  decoder to the write-back enable.
 - pundit_drum: an extra timing pulse in the middle of a line shifts every later
   position; the line can finish misprinted, with LINE_DONE, before the count check at
   the next reset pulse reports SYNC. What a QUEUE accepted at the same edge as a STOP's
