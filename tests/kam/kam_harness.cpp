@@ -1,10 +1,9 @@
 // Top-level Verilator harness for pundit_kam (see kam_harness.h for the timing).
 #include "kam_harness.h"
 
-#include <climits>
-
 #include "Vpundit_kam.h"
 #include "Vpundit_kam___024root.h"
+#include "pcom_sim.h"
 #include "verilated.h"
 
 namespace pkam_tb {
@@ -14,14 +13,7 @@ constexpr size_t FAILURES_KEPT = 48;
 constexpr size_t MISMATCHES_REPORTED = 8;
 constexpr unsigned STORE_WORD_BITS = 32;
 constexpr uint64_t READY_MARGIN = 16;
-int g_argc = 0;
-char** g_argv = nullptr;
 }  // namespace
-
-void set_command_args(int argc, char** argv) {
-  g_argc = argc;
-  g_argv = argv;
-}
 
 std::vector<KamTestEntry>& kam_tests() {
   static std::vector<KamTestEntry> registry;
@@ -38,14 +30,8 @@ Harness::Harness(int words, uint64_t seed, const std::string& name, Start start)
       bus_(pcom_tb::WbConfig{ADDR_WINDOW_MASK, SEL_ALL, "edges",
                              /*flag_missing_response=*/true, /*poll_for_response=*/true},
            pcom_tb::wb_host(*this)) {
-  sim_->context.reset(new VerilatedContext);
-  if (g_argc > 0) sim_->context->commandArgs(g_argc, g_argv);
   // Random initial state of every flop and of the storage, from the test's named seed.
-  sim_->context->randReset(2);
-  sim_->context->randSeed(static_cast<int>(seed & INT_MAX));
-  sim_->context->fatalOnError(false);
-  sim_->context->errorLimit(INT_MAX);
-  Verilated::threadContextp(sim_->context.get());
+  sim_->context = pcom_tb::new_sim_context(seed);
   sim_->top.reset(new Vpundit_kam(sim_->context.get(), "TOP"));
 #ifdef PKAM_WORDS
   if (words != PKAM_WORDS)
@@ -80,13 +66,7 @@ Vpundit_kam& Harness::dut() { return *sim_->top; }
 
 bool Harness::irq() const { return sim_->top->irq_o != 0; }
 
-uint64_t Harness::rng() {
-  // splitmix64: a small generator whose stream depends only on the named seed.
-  uint64_t z = (rng_state_ += 0x9E3779B97F4A7C15ull);
-  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
-  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
-  return z ^ (z >> 31);
-}
+uint64_t Harness::rng() { return pcom_tb::splitmix64(rng_state_); }
 
 void Harness::add_cycle_hook(std::function<void(Harness&)> hook) {
   hooks_.push_back(std::move(hook));

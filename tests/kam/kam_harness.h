@@ -3,6 +3,7 @@
 // reference model run in lock step with the ports and the storage, backdoor storage access,
 // and test registration.
 #pragma once
+#include "pcom_sim.h"
 #include <cstdint>
 #include <functional>
 #include <memory>
@@ -152,7 +153,7 @@ class Harness {
 };
 
 // Run-time arguments (+verilator+...) handed to every harness's context.
-void set_command_args(int argc, char** argv);
+using pcom_tb::set_command_args;
 
 // Test registration: main() runs every registered test, or those named with --test NAME.
 using KamTestFn = ::pcom_tb::TestFn;

@@ -1,9 +1,8 @@
 // Top-level Verilator harness for pundit_vfd (see vfd_harness.h for the timing).
 #include "vfd_harness.h"
 
-#include <climits>
-
 #include "Vpundit_vfd.h"
+#include "pcom_sim.h"
 #include "verilated.h"
 
 namespace pvfd_tb {
@@ -12,14 +11,7 @@ namespace {
 constexpr size_t FAILURES_KEPT = 48;
 constexpr size_t MISMATCHES_REPORTED = 8;
 constexpr uint64_t SWAP_TIMEOUT_FRAMES = 3;
-int g_argc = 0;
-char** g_argv = nullptr;
 }  // namespace
-
-void set_command_args(int argc, char** argv) {
-  g_argc = argc;
-  g_argv = argv;
-}
 
 std::vector<VfdTestEntry>& vfd_tests() {
   static std::vector<VfdTestEntry> registry;
@@ -37,14 +29,8 @@ Harness::Harness(int grids, uint64_t seed, const std::string& name)
       bus_(pcom_tb::WbConfig{ADDR_WINDOW_MASK, SEL_ALL, "wait states",
                              /*flag_missing_response=*/false, /*poll_for_response=*/false},
            pcom_tb::wb_host(*this)) {
-  sim_->context.reset(new VerilatedContext);
-  if (g_argc > 0) sim_->context->commandArgs(g_argc, g_argv);
   // Random initial state of every flop, from the test's named seed.
-  sim_->context->randReset(2);
-  sim_->context->randSeed(static_cast<int>(seed & INT_MAX));
-  sim_->context->fatalOnError(false);
-  sim_->context->errorLimit(INT_MAX);
-  Verilated::threadContextp(sim_->context.get());
+  sim_->context = pcom_tb::new_sim_context(seed);
   sim_->top.reset(new Vpundit_vfd(sim_->context.get(), "TOP"));
 #ifdef PVFD_GRIDS
   if (grids != PVFD_GRIDS)
@@ -70,13 +56,7 @@ Harness::~Harness() {
 
 Vpundit_vfd& Harness::dut() { return *sim_->top; }
 
-uint64_t Harness::rng() {
-  // splitmix64: a small generator whose stream depends only on the named seed.
-  uint64_t z = (rng_state_ += 0x9E3779B97F4A7C15ull);
-  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
-  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
-  return z ^ (z >> 31);
-}
+uint64_t Harness::rng() { return pcom_tb::splitmix64(rng_state_); }
 
 void Harness::add_cycle_hook(std::function<void(Harness&)> hook) {
   hooks_.push_back(std::move(hook));

@@ -2,6 +2,7 @@
 // Wishbone B4 classic bus-functional model, the reference model run in lock step with the
 // ports, the tube capture, and test registration.
 #pragma once
+#include "pcom_sim.h"
 #include <cstdint>
 #include <functional>
 #include <memory>
@@ -127,7 +128,7 @@ class Harness {
 };
 
 // Run-time arguments (+verilator+...) handed to every harness's context.
-void set_command_args(int argc, char** argv);
+using pcom_tb::set_command_args;
 
 // Test registration: main() runs every registered test, or those named with --test NAME.
 using VfdTestFn = ::pcom_tb::TestFn;
