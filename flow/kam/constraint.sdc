@@ -11,9 +11,19 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # inside, the Wishbone inputs keep the other 2000 ps, as a memory-window address reaches
 # the storage read, the decoder, the refusal, the read data and the write-back in the
 # accepting clock.
-set io_delay [expr {$clk_period * 0.2}]
+
+# Latest arrival (-max): the fifth of the period above. Earliest arrival (-min): an input
+# may change right after the edge, as a partner's flop in the same clock has no clock to
+# output that STA may count on, so 0 ps; an output must hold past the receiving flop's hold
+# window, taken as 30 ps (the platform's DFFHQNx1 at the fast corner needs up to about
+# 30 ps at the slews used here), so -30 ps. Hold repair then pads any short input path.
+set io_delay_max [expr {$clk_period * 0.2}]
+set input_delay_min 0
+set output_delay_min -30
+set_input_delay -max $io_delay_max -clock clk_i [all_inputs -no_clocks]
+set_input_delay -min $input_delay_min -clock clk_i [all_inputs -no_clocks]
+set_output_delay -max $io_delay_max -clock clk_i [all_outputs]
+set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
 
 # pwr_fail_i is asynchronous, but its only load is the first synchronizer flop, so it is
 # timed like the other inputs rather than excepted.
-set_input_delay $io_delay -clock clk_i [all_inputs -no_clocks]
-set_output_delay $io_delay -clock clk_i [all_outputs]
