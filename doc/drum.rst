@@ -52,7 +52,12 @@ mark; both are asynchronous.
   SYNC fault as soon as the timing shows it (an extra pulse at the latest at the next real
   one): a pulse numbered past POSITIONS - 1, an interval shorter than MIN_INTERVAL, or
   MAX_INTERVAL clocks without a pulse. A printing line is then cut off within two clocks
-  and struck again whole from the next reset pulse; it never reports LINE_DONE.
+  and struck again whole from the first reset pulse that closes a counted revolution; it
+  never reports LINE_DONE. A line ends (LINE_DONE, feed) only when no check can any longer
+  show a pulse it was struck from to be extra or wrongly numbered, printing starts only
+  from a reset pulse whose revolution was counted whole, and the block runs only with
+  interval checks that find every missing and extra pulse (START is refused otherwise), so
+  no line struck from a wrongly numbered or extra pulse reports LINE_DONE.
 
 One revolution
 --------------
@@ -290,7 +295,12 @@ clock and acting at the edge that ends that clock.
      - flop: that pulse's position; holds between events
    * - rev_start
      - track
-     - flop: a reset pulse began a synchronized revolution in the clock before
+     - flop: a reset pulse closed a counted revolution (synchronized, count = POSITIONS) and
+       began the next in the clock before
+   * - short_window
+     - track
+     - flop: a timing pulse in this clock would end a short interval (no ``tp`` for the
+       last MIN_INTERVAL - 1 clocks is not yet true); the line waits for it to fall
    * - sync_err
      - track
      - flop: a SYNC fault was found in the clock before
@@ -484,8 +494,9 @@ timer, is the number of clocks since the last ``tp`` (since motor start before t
      - ``sync_err``, ``sync_kind``; not synchronized, count 0; the clock's ``tp`` and
        ``rp`` are ignored (no ``tp_event``, no ``rev_start``)
    * - ``rp``, otherwise
-     - synchronized, ``rev_start``; with a ``tp`` in the same clock: ``tp_event`` with
-       position 0 and count 1, else count 0
+     - synchronized; ``rev_start`` only if it was synchronized already (the pulse closes a
+       counted revolution); with a ``tp`` in the same clock: ``tp_event`` with position 0
+       and count 1, else count 0
    * - ``tp`` alone, otherwise
      - count + 1; if synchronized, ``tp_event`` with position = count (before the add)
 
@@ -539,15 +550,19 @@ to within their jitter. A legal interval is MIN_INTERVAL .. MAX_INTERVAL:
   every other: the marks are evenly spaced (*The mechanism*).
 
 A fault takes the tracker out of synchronization, so it checks no interval until the next
-reset pulse synchronizes it again (that pulse gives ``rev_start``, as at motor start); the
-count checks COUNT and EXTRA go on. One fault is reported per loss of synchronization,
+reset pulse synchronizes it again; the count checks COUNT and EXTRA go on. The reset pulse
+that synchronizes gives no ``rev_start``, at motor start as after a fault: nothing yet shows
+that it is the real one (a spurious reset pulse numbers every later timing pulse wrong with
+every interval legal), so a line starts only at the next reset pulse, which closes a
+revolution of exactly POSITIONS pulses counted from it (or finds COUNT or EXTRA). One fault is reported per loss of synchronization,
 plus EXTRA once every POSITIONS + 1 pulses while no reset pulse comes (a dead reset sensor).
 
 So position 0 is the first timing pulse whose filtered edge is in the same clock as the
 reset pulse's or later. Before the first reset pulse after the motor starts, and after a
 SYNC fault until the next reset pulse, the tracker is not synchronized: timing pulses are
 counted but none fires a hammer. The reset pulse that finds a short count does not
-resynchronize; the one after it does.
+resynchronize; the one after it does. No line prints in the revolution that a
+synchronizing reset pulse opens.
 
 Choosing MIN_INTERVAL and MAX_INTERVAL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -572,7 +587,10 @@ pulse in the first part of an interval is caught itself. One in the second part,
 MIN_INTERVAL after the last pulse, passes its own check and is numbered as the next
 position: it is caught at the real pulse that follows, less than MIN_INTERVAL later, and
 any hammer it started is cut off there; one whose DELAY ended before that has struck part
-of the wrong character. No check can tell an extra pulse sooner than the next one shows.
+of the wrong character. No check can tell an extra pulse sooner than the next one shows,
+so a line does not end until MIN_INTERVAL clocks have passed since its last timing pulse
+(``short_window`` low, *Line sequencer*): a line struck from an extra pulse is cut off at
+the real one and struck again, never reported done.
 An extra pulse within the filter width of a real one merges with it and is harmless.
 
 Worked example at 400 MHz: a 16-position drum at 25 revolutions per second (1,500 rpm),
@@ -602,11 +620,16 @@ speed within 10%, J = 4,000 clocks (10 us).
        drum has stopped, the stall 78,896,000 clocks after LONG
      -
 
-The reset values (MIN_INTERVAL 1, MAX_INTERVAL 268,435,455) turn both interval checks off:
-no interval is under 2 clocks, and MAX_INTERVAL above STALL_TIME lets the stall come
-first. No default fits every drum, and one that fits a single speed would fault every pulse
-of a drum of another; a host that never writes the two gets the count checks and the stall
-alone.
+The first requirement is enforced: START is refused (ERR) while MAX_INTERVAL >= 2 *
+MIN_INTERVAL, so the block never runs, and never prints, with interval checks that could
+miss a pulse. The reset values (MIN_INTERVAL 1, MAX_INTERVAL 268,435,455) turn both
+interval checks off and do not meet it: with them only the count at the reset pulse would
+check the numbering, after the line had ended, and a missing and an extra pulse in one
+revolution cancel in the count. No default fits every drum, and one that fits a single
+speed would fault every pulse of a drum of another, so the host writes both from its
+drum's figures before the first START. MAX_INTERVAL at or above STALL_TIME is allowed: a
+missing pulse then stops the drum by the stall (the line abandoned, never done) before a
+wrongly numbered pulse can come.
 
 Stall
 ~~~~~
@@ -656,7 +679,7 @@ bits         field    value              meaning
   (``stall`` high, or RUNNING 0 in a state other than STOPPED): the flush at that edge
   would drop the line the ACK had accepted.
 * Lines print in the order queued. NEXT (STATUS.NEXT) names the bank armed next: after
-  every edge at which exactly one bank is QUEUED, NEXT is that bank; otherwise it holds
+  every edge that leaves exactly one bank QUEUED, NEXT is that bank; otherwise it holds
   (reset 0). Both banks are QUEUED only while no line is armed or printing.
 * The sequencer arms bank NEXT (QUEUED to PRINTING) when it takes the line, releases it
   (to FREE) at the edge at which the line ends with LINE_DONE, and flushes both banks to
@@ -713,7 +736,7 @@ The pipeline from a timing pulse whose filtered edge is in clock E (D = DELAY, 3
      - filtered edge (``tp_if.rise``)
    * - E+1
      - tracker: ``tp_event``, ``tp_pos`` = p; a line armed and a reset pulse in clock E
-       give ``rev_start`` and ``line_start`` here
+       that closes a counted revolution give ``rev_start`` and ``line_start`` here
    * - E+2
      - scheduler: pick from the columns still to print (those of a line started at E+1
        included) and the printing bank's entries
@@ -765,7 +788,8 @@ Line sequencer
    * - PRINT
      - motor, colour, hammers
      - ``sync_err``: ARMED (line cut off, bank kept, struck again from the next
-       ``rev_start``); else scheduler idle: FEED (release, LINE_DONE)
+       ``rev_start``); else scheduler idle and ``short_window`` low: FEED (release,
+       LINE_DONE)
    * - FEED
      - motor, feed
      - after FEED_TIME clocks: READY
@@ -781,9 +805,13 @@ lasts exactly X clocks from the edge that enters it.
 * Motor: on from the edge after a line is queued in IDLE; off after IDLE_TIME clocks in
   READY with nothing queued, on STOP and on a stall.
 
-The end of a line and the start of the next, X being the clock in which the line's last
+The end of a line and the start of the next. X0 is the clock in which the line's last
 hammer is 0 again (clock E+D+T of its last pick; for a line with nothing to print, its
-first PRINT clock):
+first PRINT clock) and E the clock of the last filtered timing edge before X0; the line
+ends in clock X = max(X0, E + MIN_INTERVAL), the first clock from X0 on in which
+``short_window`` is low. Until then a timing pulse would be SHORT and would show the last
+one extra, cutting the line off instead (no pulse can come between X0 and X without a
+fault):
 
 .. list-table::
    :header-rows: 1
@@ -792,7 +820,8 @@ first PRINT clock):
    * - clock
      - event
    * - X
-     - PRINT, scheduler idle, no ``sync_err``: ``line_done``, ``release_line``
+     - PRINT, scheduler idle, ``short_window`` low, no ``sync_err``: ``line_done``,
+       ``release_line``
    * - X+1 .. X+FEED_TIME
      - FEED: ``feed_o`` 1, ``color_o`` 0; the bank FREE and LINE_DONE set from X+1
    * - X+FEED_TIME+1
@@ -807,7 +836,10 @@ first PRINT clock):
 Throughput: with MAX_SIMUL not reached, all strikes of a line fall in its first
 revolution, and the next queued line prints in the next revolution whenever the reset
 pulse's filtered edge comes at or after clock X + FEED_TIME + 1. A feed that ends later
-costs exactly that one revolution; nothing else loses one.
+costs exactly that one revolution; nothing else loses one. X is at least MIN_INTERVAL
+after the timing pulse of the line's last struck position, so a line that strikes at a
+position whose pulse comes less than MIN_INTERVAL + FEED_TIME + 1 clocks before the reset
+pulse feeds after it and the next line waits a revolution.
 
 A SYNC fault while printing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -836,9 +868,12 @@ COUNT, EXTRA and SHORT, clock E1 + MAX_INTERVAL for LONG (*SYNC faults*).
      - ``irq_o`` 1 if SYNC is enabled
    * - R, R >= F+1
      - filtered edge of the first reset pulse after clock F (one in F itself is ignored):
-       the tracker synchronizes
-   * - R+1, R+2
-     - ``rev_start`` and ``line_start`` (LINE_REVS 1); PRINT from R+2, with every column
+       the tracker synchronizes, with no ``rev_start``
+   * - R2, R2 > R
+     - filtered edge of the next reset pulse: with POSITIONS timing pulses counted since R
+       it closes a counted revolution (else COUNT or EXTRA, and the count starts again)
+   * - R2+1, R2+2
+     - ``rev_start`` and ``line_start`` (LINE_REVS 1); PRINT from R2+2, with every column
        whose PRINT is 1 to print again
 
 * A hammer pulse in progress is cut off: one on in clock F+1, or turned on in F+1 by its
@@ -852,8 +887,8 @@ COUNT, EXTRA and SHORT, clock E1 + MAX_INTERVAL for LONG (*SYNC faults*).
   time with SYNC; a host that gives up on the line sends STOP, which flushes both banks.
 * A stop (STOP, stall) found in F+1 wins: STOPPED at F+2, both banks FREE.
 * Outside PRINT a fault only sets SYNC and STATUS.SYNC_FAULT and takes the tracker out of
-  synchronization: an ARMED line stays armed and starts at the reset pulse that
-  resynchronizes; a feed runs to its end.
+  synchronization: an ARMED line stays armed and starts at the reset pulse after the one
+  that resynchronizes; a feed runs to its end.
 
 Errors, STOP and reset
 ----------------------
@@ -977,7 +1012,8 @@ all times are in clocks of 2.5 ns.
      - 0
      - START
      - W
-     - 1: RUNNING 1 (nothing if already 1); reads return 0
+     - 1: RUNNING 1 (nothing if already 1); refused while MAX_INTERVAL >= 2 *
+       MIN_INTERVAL; reads return 0
    * -
      -
      - 1
@@ -1093,7 +1129,8 @@ all times are in clocks of 2.5 ns.
      - 27:0
      - MIN_INTERVAL
      - R/W
-     - shortest legal timing-pulse interval, 1 .. 268,435,455 (1 and 2: check off); 1
+     - shortest legal timing-pulse interval, 1 .. 268,435,455; 1 (START needs
+       MAX_INTERVAL < 2 * MIN_INTERVAL)
    * - 0x03C
      - MAX_INTERVAL
      - 27:0
@@ -1137,6 +1174,9 @@ ERR, with no side effect at all, answers:
 * a write to STATUS or PARAMS (read-only);
 * a write to BANKb[k] or ATTR[b] while bank b is not FREE;
 * a write to COMMAND with START and STOP both 1, or STOP and QUEUE both 1;
+* a write to COMMAND with START = 1 while MAX_INTERVAL >= 2 * MIN_INTERVAL (the interval
+  checks could miss a pulse: *Choosing MIN_INTERVAL and MAX_INTERVAL*), compared in the
+  accepting clock;
 * a write to COMMAND with QUEUE = 1 while bank BANK is not FREE, while it holds an entry
   k < COLUMNS with PRINT = 1 and POS >= POSITIONS, or in a clock in which the sequencer
   stops (``stall`` high, or RUNNING 0 in a state other than STOPPED: the flush at that
@@ -1222,12 +1262,13 @@ S = STALL_TIME, D = DELAY, T = ON_TIME, IMIN = MIN_INTERVAL, IMAX = MAX_INTERVAL
                            checking & !tp & !stall
                                     & gap + 1 >= IMAX        LONG  (4)
                            otherwise                         NONE  (0)
+     short_window = gap + 1 < IMIN     (gap as in this clock; 0 after a tp or motor off)
      tp_event <= 0; rev_start <= 0; sync_err <= 0; sync_kind <= NONE
      if !motor:          synced <= 0; count <= 0; gap <= 0; seen <= 0
      else:
        gap <= tp ? 0 : gap + 1;  seen <= seen | tp
        if kind != NONE:  sync_err <= 1; sync_kind <= kind; synced <= 0; count <= 0
-       elif rp:          synced <= 1; rev_start <= 1; count <= tp
+       elif rp:          rev_start <= synced; synced <= 1; count <= tp
                          if tp: tp_event <= 1; tp_pos <= 0
        elif tp:          count <= count + 1
                          if synced: tp_event <= 1; tp_pos <= count
@@ -1244,7 +1285,8 @@ S = STALL_TIME, D = DELAY, T = ON_TIME, IMIN = MIN_INTERVAL, IMAX = MAX_INTERVAL
      READY:                 cnt == IDLE_TIME-1 ? state <= IDLE : cnt++
      ARMED & rev_start:     state <= PRINT; line_start; revs <= 1
      PRINT & sync_err:      state <= ARMED     (bank stays PRINTING, revs held)
-     PRINT & idle:          state <= FEED; cnt <= 0; release; cause LINE_DONE
+     PRINT & idle & !short_window:
+                            state <= FEED; cnt <= 0; release; cause LINE_DONE
      PRINT & rev_start:     revs <= min(revs + 1, 31)
      FEED:                  cnt == FEED_TIME-1 ? (state <= READY; cnt <= 0) : cnt++
 
@@ -1266,7 +1308,8 @@ S = STALL_TIME, D = DELAY, T = ON_TIME, IMIN = MIN_INTERVAL, IMAX = MAX_INTERVAL
      feed_o  = state == FEED
      color_o = state in {ARMED, PRINT} & ATTR[printing bank].RED
 
-   registers: RUNNING <= 1 on START, 0 on STOP, 0 when stall; causes set on line_done
+   registers: RUNNING <= 1 on START (refused while IMAX >= 2 IMIN), 0 on STOP, 0 when
+   stall; causes set on line_done
    (the PRINT & idle rule taken), stall and sync_err; SYNC_FAULT <= sync_kind when
    sync_err; QUEUE refused when stop (as well as the map's other rules); the line
    buffer's NEXT follows its rule after every edge.

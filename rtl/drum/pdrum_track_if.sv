@@ -1,7 +1,7 @@
 // pdrum_track_if: drum position events from the tracker, one clock after the filtered sensor
 // edges, and the motor and speed state it needs from the sequencer. tp_event, tp_pos,
-// rev_start, sync_err and sync_kind are flops; stall is combinational, high in the clock that
-// ends a stall.
+// rev_start, sync_err, sync_kind and short_window are flops; stall is combinational, high in
+// the clock that ends a stall.
 interface pdrum_track_if;
   import pdrum_pkg::*;
 
@@ -10,6 +10,7 @@ interface pdrum_track_if;
   logic                         tp_event;
   logic        [     POS_W-1:0] tp_pos;
   logic                         rev_start;
+  logic                         short_window;
   logic                         sync_err;
   sync_fault_e                  sync_kind;
   logic                         stall;
@@ -23,6 +24,7 @@ interface pdrum_track_if;
       output tp_event,
       output tp_pos,
       output rev_start,
+      output short_window,
       output sync_err,
       output sync_kind,
       output stall,
@@ -34,6 +36,7 @@ interface pdrum_track_if;
       output motor_on,
       output at_speed,
       input rev_start,
+      input short_window,
       input sync_err,
       input stall
   );
@@ -57,6 +60,7 @@ interface pdrum_track_if;
       input tp_event,
       input tp_pos,
       input rev_start,
+      input short_window,
       input sync_err,
       input sync_kind,
       input stall,
