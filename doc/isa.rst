@@ -223,7 +223,10 @@ Z is always "the D-digit value written to rd (or compared) is zero". The sign ni
 CMP, ADDX and SUBX only, and read by DSPS, so a SUB followed by DSPS shows the documents'
 result format directly. DC, X and the sign as read by an operation are their values before
 the operation. A KEY operation when no key is available writes the key register's code all
-the same and takes nothing. A display digit's blank code is 1111.
+the same and takes nothing. START's accepting edge drops an unread key by itself (a key
+accepted at that edge stays), so a program started by START finds only keys accepted from
+that edge on and needs no KEY of its own to drop a stale one. A display digit's blank code
+is 1111.
 
 Counter operations (CNT)
 ------------------------

@@ -14,9 +14,10 @@ Keypad
 ------
 
 A 4-bit scan count addresses one key: bits 3..2 drive the row (``kp_row_o``, one-cold,
-active low, registered), bits 1..0 select the column. Columns enter through
-``pcalc_sync2``, the only place they are sampled. At each tick the scanner reads the
-addressed key (pressed = its synchronized column low):
+active low, registered), bits 1..0 select the column. ``kp_row_o`` changes at the tick
+edge at which the scan count moves to another row. Columns enter through ``pcalc_sync2``,
+the only place they are sampled. At each tick the scanner reads the addressed key
+(pressed = its synchronized column low):
 
 * released: the count advances by one and the 6-bit debounce counter reloads 63;
 * pressed: the count holds, and the debounce counter counts down by one, holding at 1;
@@ -49,7 +50,10 @@ one clock and ``key_code_o`` takes the code (it holds it until the next key); th
 register changes at the same edge. The key register takes the code and sets KEY_AVAIL; if
 KEY_AVAIL was already set, KEY_OVERRUN is set too (sticky until the host clears it). A KEY
 operation takes the key (clears KEY_AVAIL); a key accepted in the same clock as a take
-stays available and is no overrun. A new overrun in the same clock as the host's clear of
+stays available and is no overrun. The host's START clears KEY_AVAIL at its accepting edge
+too, so the key accepted while the program was not running is dropped there; a key accepted
+at that same edge replaces it, stays available and is no overrun, as at a take. KEY_OVERRUN
+and the code are left as they are. A new overrun in the same clock as the host's clear of
 KEY_OVERRUN wins, so none is lost.
 
 Display

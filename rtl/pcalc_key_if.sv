@@ -1,5 +1,6 @@
 // pcalc_key_if: the keypad's key register, read by the sequencer (key-available condition),
-// taken by the execute unit (KEY operation) and shown to the host in the CSR.
+// taken by the execute unit (KEY operation), shown to the host in the CSR and emptied by the
+// host's START (discard, high in START's accepting clock).
 interface pcalc_key_if;
   import pcalc_pkg::*;
 
@@ -8,6 +9,7 @@ interface pcalc_key_if;
   logic               overrun;
   logic               take;
   logic               overrun_clear;
+  logic               discard;
 
   // verilog_format: off  // one modport port per line
   modport keypad(
@@ -15,7 +17,8 @@ interface pcalc_key_if;
       output code,
       output overrun,
       input take,
-      input overrun_clear
+      input overrun_clear,
+      input discard
   );
 
   modport seq(input avail);
@@ -29,7 +32,8 @@ interface pcalc_key_if;
       input avail,
       input code,
       input overrun,
-      output overrun_clear
+      output overrun_clear,
+      output discard
   );
 
   modport monitor(
@@ -37,7 +41,8 @@ interface pcalc_key_if;
       input code,
       input overrun,
       input take,
-      input overrun_clear
+      input overrun_clear,
+      input discard
   );
   // verilog_format: on
 endinterface
