@@ -106,7 +106,9 @@ bits  name         access meaning
 7:0   PC / ENTRY   R / W  read: the address of the next instruction to execute (after a
                           fault or trap, the faulting instruction); write: entry address,
                           used only with START
-8     START        W      run from ENTRY; clears DONE..STOPPED and empties the return stack
+8     START        W      run from ENTRY; clears DONE..STOPPED, empties the return stack and
+                          drops the unread key (KEY_AVAIL 0; a key accepted at the same
+                          edge stays)
 9     CONTINUE     W      run from PC
 10    STEP         W      execute one instruction at PC, then halt
 11    STOP         W      halt at the next instruction boundary (sets STOPPED)
@@ -126,6 +128,11 @@ bits  name         access meaning
 27    KEY_AVAIL    R      the key register holds an unread key
 31:28 KEY_CODE     R      the key register's code
 ===== ============ ====== =================================================================
+
+A read while the sequencer runs returns the state of its accepting clock: the registers
+and C, Z, N as the instructions completed before the accepting edge left them (one
+completing at that edge is not seen), and PC the address of the instruction in D. A cause
+that sets at the same edge as its write-one-to-clear stays set.
 
 Commands and IRQ_EN sit in byte 1 and act only when ``wb_sel_i[1]`` is set; the W1C bits
 sit in byte 2 and act only when ``wb_sel_i[2]`` is set; START takes ENTRY from data bits

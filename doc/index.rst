@@ -140,7 +140,8 @@ Reset state
 -----------
 
 Reset (rst_i high at a clock edge) puts every unit into this state; the program store and
-the register file keep their contents (register data is not reset).
+the register file keep their contents (register data is not reset, and an instruction in X
+at the reset edge still writes its registers).
 
 .. list-table::
    :header-rows: 1
@@ -162,6 +163,6 @@ the register file keep their contents (register data is not reset).
      - 0 (first tick SCAN_DIV clocks after reset)
    * - keypad
      - scan count 0 (row 0 driven: kp_row_o = 1110), debounce 63, no key available,
-       overrun 0, key_valid_o 0, key_code_o 0
+       overrun 0, key_valid_o 0, key_code_o 0, key register code 0
    * - display
      - digit 0 (disp_com_o = 1110), segments off, display register all blank (1111)
