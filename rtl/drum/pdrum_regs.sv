@@ -158,6 +158,8 @@ module pdrum_regs
   logic read_only;
   logic bank_locked;
   logic command_clash;
+  logic intervals_loose;
+  logic start_refused;
   logic stop_clock;
   logic queue_refused;
   logic setting_locked;
@@ -169,6 +171,8 @@ module pdrum_regs
   assign read_only = hit_status | hit_params;
   assign bank_locked = (hit_attr | hit_bank0 | hit_bank1) & ~access_bank_free;
   assign command_clash = hit_command & ((wr_start & wr_stop) | (wr_stop & wr_queue));
+  // The drum never runs with interval checks that could miss a pulse (intervals_loose below).
+  assign start_refused = hit_command & wr_start & intervals_loose;
   // A QUEUE in a clock in which the sequencer stops (a stall, or RUNNING 0 outside STOPPED)
   // would be flushed at the edge that accepts it.
   assign stop_clock = track.stall | (~running_q & (seq.state != SEQ_STOPPED));
@@ -188,8 +192,8 @@ module pdrum_regs
                       | ((hit_min_interval | hit_max_interval) & (wr_interval < INTERVAL_LOW));
   assign refuse = ~mapped
                 | (reg_port.we & (bad_select | read_only | bank_locked | command_clash
-                                  | queue_refused | setting_locked | positions_locked
-                                  | out_of_range));
+                                  | start_refused | queue_refused | setting_locked
+                                  | positions_locked | out_of_range));
   assign reg_port.refuse = refuse;
 
   logic do_write;
@@ -260,6 +264,11 @@ module pdrum_regs
       end
     end
   end
+
+  // With MAX_INTERVAL >= 2 * MIN_INTERVAL the double interval of a missing pulse, or both parts
+  // of an interval split by an extra one, could pass as legal and a pulse be numbered wrong.
+  // Both operands are settings, so the compare settles from flops, beside the Wishbone path.
+  assign intervals_loose = {1'b0, max_interval_q} >= {min_interval_q, 1'b0};
 
   // RUNNING: a stall clears it whatever the host writes in the same clock.
   logic do_start;

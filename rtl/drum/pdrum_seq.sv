@@ -1,7 +1,8 @@
 // pdrum_seq: line sequencer. It runs the motor, arms the next queued line with its ribbon
-// colour, starts it at a reset pulse, ends it when the scheduler is idle and pulses the paper
-// feed. A stop or a stall abandons the printing line; a SYNC fault cuts it off and re-arms it,
-// to be struck again whole from the next reset pulse.
+// colour, starts it at a revolution start, ends it once the scheduler is idle and no timing
+// pulse could still prove the last one extra, and pulses the paper feed. A stop or a stall
+// abandons the printing line; a SYNC fault cuts it off and re-arms it, to be struck again
+// whole from the next revolution start.
 module pdrum_seq
   import pdrum_pkg::*;
 (
@@ -97,9 +98,11 @@ module pdrum_seq
         SEQ_PRINT: begin
           if (track.sync_err) begin
             // Cut off, even in the clock the scheduler goes idle: the bank stays PRINTING with
-            // its colour and LINE_REVS holds until the line starts again at a reset pulse.
+            // its colour and LINE_REVS holds until the line starts again at a revolution start.
             state_next = SEQ_ARMED;
-          end else if (seq.idle) begin
+          end else if (seq.idle && !track.short_window) begin
+            // Every strike is over and a pulse now would no longer be SHORT, so no check can
+            // show a pulse the line was struck from to be extra.
             state_next   = SEQ_FEED;
             count_next   = COUNT_ZERO;
             release_line = 1'b1;

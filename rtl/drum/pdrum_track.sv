@@ -1,7 +1,8 @@
 // pdrum_track: drum position tracker. It numbers the filtered timing pulses from the reset
-// pulse, finds the SYNC faults (pulse count at the reset pulse, a pulse past the last
-// position, intervals against MIN_INTERVAL and MAX_INTERVAL) and times the gap since the last
-// timing pulse for the interval checks and the stall. It clears itself while the motor is off.
+// pulse, starts a revolution only at a reset pulse that closes a counted one, finds the SYNC
+// faults (pulse count at the reset pulse, a pulse past the last position, intervals against
+// MIN_INTERVAL and MAX_INTERVAL), flags the short window and times the gap for the interval
+// checks and the stall. It clears itself while the motor is off.
 module pdrum_track
   import pdrum_pkg::*;
 (
@@ -28,6 +29,10 @@ module pdrum_track
   logic [       GAP_W:0] gap_plus_two;
   logic                  synced_q;
   logic                  seen_q;
+  // The revolution begun at the last reset pulse is interval-checked throughout: that pulse
+  // came at speed with a timing pulse seen before it, so every interval up to the next reset
+  // pulse is checked, and a count of POSITIONS at that pulse cannot hide a wrong number.
+  logic                  rev_checked_q;
   logic                  full_count;
   logic                  checking;
 
@@ -65,6 +70,8 @@ module pdrum_track
 
   // STALL_TIME clocks without a timing pulse end with this clock.
   assign track.stall = track.motor_on & ~tp.rise & stall_due_q;
+  // A timing pulse in this clock would be SHORT: the last one could still prove to be extra.
+  assign track.short_window = short_q;
   assign track.synced = synced_q;
   assign track.tp_count = count_q;
 
@@ -97,6 +104,7 @@ module pdrum_track
       gap_q           <= GAP_ZERO;
       synced_q        <= 1'b0;
       seen_q          <= 1'b0;
+      rev_checked_q   <= 1'b0;
       short_q         <= 1'b0;
       long_q          <= 1'b0;
       stall_due_q     <= 1'b0;
@@ -115,10 +123,11 @@ module pdrum_track
       track.sync_err  <= 1'b0;
       track.sync_kind <= SYNC_FAULT_NONE;
       if (!track.motor_on) begin
-        count_q  <= COUNT_ZERO;
-        gap_q    <= GAP_ZERO;
-        synced_q <= 1'b0;
-        seen_q   <= 1'b0;
+        count_q       <= COUNT_ZERO;
+        gap_q         <= GAP_ZERO;
+        synced_q      <= 1'b0;
+        seen_q        <= 1'b0;
+        rev_checked_q <= 1'b0;
       end else begin
         gap_q  <= tp.rise ? GAP_ZERO : gap_plus_one;
         seen_q <= seen_q | tp.rise;
@@ -129,8 +138,12 @@ module pdrum_track
           synced_q        <= 1'b0;
           count_q         <= COUNT_ZERO;
         end else if (rp.rise) begin
+          // Only a reset pulse that closes a counted, interval-checked revolution starts one:
+          // the pulse that synchronizes may be spurious, and only the next one's count, with
+          // every interval between them checked, shows that it was not.
           synced_q        <= 1'b1;
-          track.rev_start <= 1'b1;
+          rev_checked_q   <= track.at_speed & seen_q;
+          track.rev_start <= synced_q & rev_checked_q;
           count_q         <= TP_COUNT_W'(tp.rise);
           if (tp.rise) begin
             track.tp_event <= 1'b1;
