@@ -135,8 +135,9 @@ module pcalc_keypad
     end
   end
 
-  // Key register. A key accepted in the clock of a take replaces the taken one, so it stays
-  // available and is no overrun; an overrun in the clock of a host clear wins, so none is lost.
+  // Key register. A key accepted in the clock of a take or of START's discard replaces the
+  // dropped one, so it stays available and is no overrun; the discard leaves the code and
+  // KEY_OVERRUN alone. An overrun in the clock of a host clear wins, so none is lost.
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       key_valid_q   <= 1'b0;
@@ -148,10 +149,10 @@ module pcalc_keypad
       if (key_accept) begin
         key_code_q  <= key_code_of(scan_pos_q);
         key_avail_q <= 1'b1;
-      end else if (key.take) begin
+      end else if (key.take || key.discard) begin
         key_avail_q <= 1'b0;
       end
-      if (key_accept && key_avail_q && !key.take) begin
+      if (key_accept && key_avail_q && !key.take && !key.discard) begin
         key_overrun_q <= 1'b1;
       end else if (key.overrun_clear) begin
         key_overrun_q <= 1'b0;

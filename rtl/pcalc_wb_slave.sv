@@ -117,6 +117,9 @@ module pcalc_wb_slave
   // Write-one-to-clear of the halt causes; START clears them in the sequencer, their owner.
   assign ctrl.cause_clear = {CAUSE_W{w1c_write}} & wb_dat_i[CSR_CAUSE_LSB+:CAUSE_W];
   assign key.overrun_clear = w1c_write & wb_dat_i[CSR_KEY_OVERRUN];
+  // START drops the unread key at its own accepting edge, where the key register can still
+  // tell a key accepted before START from one accepted at or after it.
+  assign key.discard = ctrl.start;
 
   // CSR read view.
   logic [HOST_W-1:0] csr_word;
