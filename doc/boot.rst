@@ -1403,8 +1403,10 @@ The RTL of every unit and the top exists and follows this chapter. ``make lint-b
 lints the top (Verilator ``-Wall``, slang) and ``make elab-boot`` elaborates it with
 Yosys's ``read_slang`` and finds no latch, combinational loop, undriven or multiply driven
 net, each at ADDR_W 12, 15 and 18. ``flow/boot/`` holds the layout settings (ADDR_W 18,
-400 MHz, corners WC and BC, delays on every port) and ``make pnr-boot`` runs them; it has
-not been run on the current RTL. ``make test-boot`` runs the tests of `Verification plan`_
+400 MHz, corners WC and BC, on every port a latest arrival of 500 ps and an earliest of
+0 ps at the inputs and -30 ps at the outputs, as pundit_calc's) and ``make pnr-boot`` runs
+them and passes only on the figures it reads from the finished run; it has not been run on
+the current RTL. ``make test-boot`` runs the tests of `Verification plan`_
 and measures the boot-time figures against the formula: for the calculator image (N = 105)
 27,224 and 7,064 clocks single and quad at DIV 3, 6,827 and 1,787 at DIV 0, each with no
 SCK pause inside the image. PROGRESS.RECORDS after a failed last write of a record is not

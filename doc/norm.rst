@@ -1540,9 +1540,15 @@ Physical
 ``make pnr-norm`` runs the stock OpenROAD flow scripts on ``flow/norm/config.mk`` and
 ``flow/norm/constraint.sdc`` in ``$(BUILD)/pnr-norm``, at IN_DIGITS 32 and OUT_DIGITS 16
 (the widest count, shift and increment) and the other parameters at their defaults. It
-runs outside the per-landing checks. One clock ``clk_i`` at 400 MHz (2500 ps); every
-other port, ``rst_i`` included, has a 500 ps input or output delay, as pundit_calc's
-ports have. Setup is checked at the slow corner (WC) and hold at the fast corner (BC).
+runs outside the per-landing checks and, like pundit_calc's ``make pnr``, passes only on the
+figures it reads from the finished run (setup and hold slack, router DRC count, unrouted
+nets), not on the flow's exit status. One clock ``clk_i`` at 400 MHz (2500 ps); every other
+port, ``rst_i`` included, has pundit_calc's port delays: a latest arrival (``-max``) of
+500 ps, a fifth of the period; an earliest arrival (``-min``) of 0 ps at the inputs, as the
+partner's flop in the same clock may change right after the edge, and of -30 ps at the
+outputs, which must hold 30 ps past the edge for the receiving flop's hold (the platform's
+DFFHQNx1 needs up to about 30 ps at the fast corner). Setup is checked at the slow corner
+(WC) and hold at the fast corner (BC).
 The core is square and sized for 40 % cell utilisation, with a placement density of
 0.55; there is no macro and no timing exception.
 

@@ -5,6 +5,23 @@ The block is laid out with the stock OpenROAD flow scripts on ASAP7: ``make pnr`
 them on ``flow/asap7/config.mk`` and ``flow/asap7/constraint.sdc`` in ``build/pnr``. It is
 not one of the per-landing checks.
 
+The flow ends with status 0 whatever its slack and DRC figures, so ``make pnr`` then reads
+the finished run with ``flow/pnr_verdict.py`` (as every ``make pnr-<block>`` does) and
+prints, on one line:
+
+* the worst setup and the worst hold slack after extraction, from the finish stage's
+  metrics; each is the worst over both corners, printed with the corner of its worst path
+  in the finish report, which must agree with it;
+* the detailed router's DRC count after its last iteration, from its stage metrics;
+* the unrouted nets, counted by ``openroad`` in the final database: signal nets with two
+  or more terminals and no wire (the flow itself gives no count);
+* the cell counts after synthesis (the synthesis report) and in the layout (the finish
+  stage's metrics: taps and buffers included, fill cells not).
+
+It prints PASS only if every figure was read, no slack is negative and the DRC and unrouted
+counts are 0. A missing report, metric or section, or a figure that does not parse, is a
+FAIL; a flow that stops early is a FAIL with the path of its logs.
+
 Clock and corners
 -----------------
 
@@ -25,32 +42,43 @@ terminal value and keeps its default.
 Port delays
 -----------
 
-Every port but the clock has a delay of 500 ps, a fifth of the period, reset and the
-keypad columns included:
+Every port but the clock, reset and the keypad columns included, has a latest arrival
+(``-max``) of 500 ps, a fifth of the period, for setup at the slow corner, and an earliest
+arrival (``-min``) for hold at the fast corner:
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 12 63
+   :widths: 22 11 11 56
 
    * - ports
-     - delay
+     - ``-max``
+     - ``-min``
      - why
    * - ``wb_*`` inputs, ``rst_i``
      - 500 ps in
+     - 0 ps in
      - the Wishbone master and the reset source are flops in the same clock domain; 500 ps
-       covers their clock to output and the wiring to the block
+       covers their clock to output and the wiring to the block. Such a flop may change its
+       output right after the edge, and STA may count on no clock to output, so 0 ps
    * - ``kp_col_i``
      - 500 ps in
-     - asynchronous, but its only load is the first synchronizer flop, so it is timed, not
-       excepted
+     - 0 ps in
+     - asynchronous, but its only load is the first synchronizer flop, so it is timed like
+       the other inputs, not excepted
    * - all outputs
      - 500 ps out
-     - every output is a flop; 500 ps covers the wiring and the receiving flop's setup
+     - -30 ps out
+     - every output is a flop; 500 ps covers the wiring and the receiving flop's setup. The
+       output must hold 30 ps past the edge for the receiving flop's hold: the platform's
+       DFFHQNx1 at the fast corner needs up to about 30 ps, so -30 ps
 
 Inside the block the Wishbone inputs keep the remaining 2000 ps: the slave's command
 strobes, program-store request and register-file write enables are combinational in the
 accepting clock and end at the sequencer's next-PC select, the RAM address and the
-register file's write enables. There are no timing exceptions.
+register file's write enables. With 0 ps at the inputs, the flow's hold repair pads every
+input path with too little logic to cover its end point's hold: ``wb_dat_i``, for one,
+reaches the program-store macro's ``wd_in`` pin (hold 50 ps) through no logic. There are no
+timing exceptions.
 
 Program store macro
 -------------------

@@ -1183,7 +1183,9 @@ Physical
 
 ``make pnr-vfd`` takes the block through the stock OpenROAD flow scripts on ASAP7 with
 ``flow/vfd/config.mk`` and ``flow/vfd/constraint.sdc``, in ``build/pnr-vfd``. Like pundit_calc's
-``make pnr`` it is not one of the per-landing checks.
+``make pnr`` it is not one of the per-landing checks, and it passes only on the figures it
+reads from the finished run (setup and hold slack, router DRC count, unrouted nets), not on
+the flow's exit status.
 
 .. list-table::
    :header-rows: 1
@@ -1196,8 +1198,12 @@ Physical
    * - clock
      - ``clk_i``, 2500 ps (400 MHz); setup at the slow corner WC, hold at the fast corner BC
    * - port delays
-     - 500 ps (a fifth of the period) on every input but the clock, reset included, and on
-       every output; no timing exceptions
+     - on every input but the clock, reset included, and on every output: latest arrival
+       (``-max``) 500 ps, a fifth of the period; earliest arrival (``-min``) 0 ps at the
+       inputs, as the partner's flop in the same clock may change right after the edge, and
+       -30 ps at the outputs, which must hold 30 ps past the edge for the receiving flop's
+       hold (the platform's DFFHQNx1 needs up to about 30 ps at the fast corner); no timing
+       exceptions
    * - synthesis
      - slang front end, ``-noabc``, the platform's adder map emptied, as for pundit_calc
    * - floorplan

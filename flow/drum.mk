@@ -5,14 +5,16 @@ PNR_DRUM_CONFIG := $(CURDIR)/flow/drum/config.mk
 
 .PHONY: pnr-drum
 
+# The flow ends with status 0 whatever its slack and DRC figures, so the verdict comes from
+# flow/pnr_verdict.py, which reads them from the finished run.
 pnr-drum:
 	@if [ -z "$${FLOW_HOME:-}" ] || [ ! -f "$${FLOW_HOME}/Makefile" ]; then \
 	  echo "FAIL pnr-drum: FLOW_HOME does not name the OpenROAD flow scripts"; exit 1; fi
 	@mkdir -p $(PNR_DRUM_DIR)
 	@$(MAKE) -C $(PNR_DRUM_DIR) -f "$${FLOW_HOME}/Makefile" FLOW_HOME="$${FLOW_HOME}" \
 	    DESIGN_CONFIG=$(PNR_DRUM_CONFIG) WORK_HOME=$(CURDIR)/$(PNR_DRUM_DIR) \
-	  && echo "PASS pnr-drum (reports in $(PNR_DRUM_DIR)/reports)" \
 	  || { echo "FAIL pnr-drum (logs in $(PNR_DRUM_DIR)/logs)"; exit 1; }
+	@python3 flow/pnr_verdict.py pnr-drum $(PNR_DRUM_DIR) pundit_drum
 
 # gls-drum: Icarus simulation of the synthesized pundit_drum netlist of a pnr-drum run
 # (PNR_DRUM_DIR names it) on the platform's standard-cell models, with flow/drum's testbench.

@@ -5,14 +5,16 @@ PNR_KAM_CONFIG := $(CURDIR)/flow/kam/config.mk
 
 .PHONY: pnr-kam
 
+# The flow ends with status 0 whatever its slack and DRC figures, so the verdict comes from
+# flow/pnr_verdict.py, which reads them from the finished run.
 pnr-kam:
 	@if [ -z "$${FLOW_HOME:-}" ] || [ ! -f "$${FLOW_HOME}/Makefile" ]; then \
 	  echo "FAIL pnr-kam: FLOW_HOME does not name the OpenROAD flow scripts"; exit 1; fi
 	@mkdir -p $(PNR_KAM_DIR)
 	@$(MAKE) -C $(PNR_KAM_DIR) -f "$${FLOW_HOME}/Makefile" FLOW_HOME="$${FLOW_HOME}" \
 	    DESIGN_CONFIG=$(PNR_KAM_CONFIG) WORK_HOME=$(CURDIR)/$(PNR_KAM_DIR) \
-	  && echo "PASS pnr-kam (reports in $(PNR_KAM_DIR)/reports)" \
 	  || { echo "FAIL pnr-kam (logs in $(PNR_KAM_DIR)/logs)"; exit 1; }
+	@python3 flow/pnr_verdict.py pnr-kam $(PNR_KAM_DIR) pundit_kam
 
 # gls-kam: Icarus simulation of that run's synthesized netlist on the platform's standard-cell
 # models, with flow/kam/pkam_gls_tb.sv. Outside the per-landing checks, after pnr-kam;

@@ -12,14 +12,16 @@ VVP ?= vvp
 
 .PHONY: pnr-norm gls-norm
 
+# The flow ends with status 0 whatever its slack and DRC figures, so the verdict comes from
+# flow/pnr_verdict.py, which reads them from the finished run.
 pnr-norm:
 	@if [ -z "$${FLOW_HOME:-}" ] || [ ! -f "$${FLOW_HOME}/Makefile" ]; then \
 	  echo "FAIL pnr-norm: FLOW_HOME does not name the OpenROAD flow scripts"; exit 1; fi
 	@mkdir -p $(PNR_NORM_DIR)
 	@$(MAKE) -C $(PNR_NORM_DIR) -f "$${FLOW_HOME}/Makefile" FLOW_HOME="$${FLOW_HOME}" \
 	    DESIGN_CONFIG=$(PNR_NORM_CONFIG) WORK_HOME=$(CURDIR)/$(PNR_NORM_DIR) \
-	  && echo "PASS pnr-norm (reports in $(PNR_NORM_DIR)/reports)" \
 	  || { echo "FAIL pnr-norm (logs in $(PNR_NORM_DIR)/logs)"; exit 1; }
+	@python3 flow/pnr_verdict.py pnr-norm $(PNR_NORM_DIR) pundit_norm
 
 # The flow's 1_synth.v, or 1_2_yosys.v where the flow writes the netlist under that name, on
 # the platform's RVT standard-cell models; the testbench prints PASS gls-norm or FAIL gls-norm.

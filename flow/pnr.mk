@@ -5,11 +5,13 @@ PNR_CONFIG := $(CURDIR)/flow/asap7/config.mk
 
 .PHONY: pnr
 
+# The flow ends with status 0 whatever its slack and DRC figures, so the verdict comes from
+# flow/pnr_verdict.py, which reads them from the finished run.
 pnr:
 	@if [ -z "$${FLOW_HOME:-}" ] || [ ! -f "$${FLOW_HOME}/Makefile" ]; then \
 	  echo "FAIL pnr: FLOW_HOME does not name the OpenROAD flow scripts"; exit 1; fi
 	@mkdir -p $(PNR_DIR)
 	@$(MAKE) -C $(PNR_DIR) -f "$${FLOW_HOME}/Makefile" FLOW_HOME="$${FLOW_HOME}" \
 	    DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(CURDIR)/$(PNR_DIR) \
-	  && echo "PASS pnr (reports in $(PNR_DIR)/reports)" \
 	  || { echo "FAIL pnr (logs in $(PNR_DIR)/logs)"; exit 1; }
+	@python3 flow/pnr_verdict.py pnr $(PNR_DIR) pundit_calc

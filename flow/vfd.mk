@@ -5,14 +5,16 @@ PNR_VFD_CONFIG := $(CURDIR)/flow/vfd/config.mk
 
 .PHONY: pnr-vfd
 
+# The flow ends with status 0 whatever its slack and DRC figures, so the verdict comes from
+# flow/pnr_verdict.py, which reads them from the finished run.
 pnr-vfd:
 	@if [ -z "$${FLOW_HOME:-}" ] || [ ! -f "$${FLOW_HOME}/Makefile" ]; then \
 	  echo "FAIL pnr-vfd: FLOW_HOME does not name the OpenROAD flow scripts"; exit 1; fi
 	@mkdir -p $(PNR_VFD_DIR)
 	@$(MAKE) -C $(PNR_VFD_DIR) -f "$${FLOW_HOME}/Makefile" FLOW_HOME="$${FLOW_HOME}" \
 	    DESIGN_CONFIG=$(PNR_VFD_CONFIG) WORK_HOME=$(CURDIR)/$(PNR_VFD_DIR) \
-	  && echo "PASS pnr-vfd (reports in $(PNR_VFD_DIR)/reports)" \
 	  || { echo "FAIL pnr-vfd (logs in $(PNR_VFD_DIR)/logs)"; exit 1; }
+	@python3 flow/pnr_verdict.py pnr-vfd $(PNR_VFD_DIR) pundit_vfd
 
 # gls-vfd: Icarus simulation of that run's synthesized netlist on the platform's standard-cell
 # models, started from X. Outside the per-landing checks like pnr-vfd; PNR_VFD_DIR names the

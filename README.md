@@ -255,7 +255,10 @@ line. Measured by `.ci/run` on a clean clone with an empty HOME on this 8-core m
 24); the half-hour aim is not shown (see known issues). Tools used: Verilator 5.052 (with `verilator_coverage`), Yosys with
 `read_slang`, SymbiYosys with abc pdr and smtbmc (bitwuzla), eqy, slang, Verible, g++,
 ccache, GNU make and Python 3 (its standard library only). Outside the per-landing checks:
-`make pnr` and `make pnr-<block>` (OpenROAD flow scripts in `$FLOW_HOME`), `make gls` and
+`make pnr` and `make pnr-<block>` (OpenROAD flow scripts in `$FLOW_HOME`; each then reads
+the finished run's worst setup and hold slack over both corners, router DRC count, unrouted
+nets and cell counts with `flow/pnr_verdict.py`, and passes only if it read them all, no
+slack is negative and no DRC violation or unrouted net remains), `make gls` and
 `make gls-<block>` (Icarus on a run's synthesized netlist), and `make alu-depth`.
 
 ## Known issues
