@@ -1552,32 +1552,51 @@ DFFHQNx1 needs up to about 30 ps at the fast corner). Setup is checked at the sl
 The core is square and sized for 40 % cell utilisation, with a placement density of
 0.55; there is no macro and no timing exception.
 
-Figures of ``make pnr-norm`` on the version 1.0 RTL (its reports and logs):
+Figures of ``make pnr-norm`` under these constraints, the port ``-min`` delays included,
+on the version 1.0 RTL (its finish report ``6_finish.rpt``, stage metrics and logs). Its
+verdict line: ``setup WC +1182.6 ps, hold BC +14.5 ps, DRC 0, unrouted nets 0 of 6685,
+cells 5494 synthesized, 6949 laid out``, then ``PASS pnr-norm``. Each worst slack is the
+worst over both corners; the corner named is that of its worst path.
 
 ================================ =============================================
 figure                           result
 ================================ =============================================
-setup, WC, worst slack           +1330 ps, TNS 0: out_ready_i (500 ps input
-                                 delay) through the ready chain of the five
-                                 ranks to the load enable of the skid entry,
-                                 buffered to its flops
-                                 (``u_input.skid_q[113]``)
-setup, WC, register to register  +1375 ps: rank 2's leading-zero count
+setup, WC, worst slack           +1182.6 ps, TNS 0 (minimum period 1317.4 ps,
+                                 759 MHz): out_ready_i (500 ps input delay)
+                                 through four hold buffers and its input
+                                 buffer, the ready chain of the five ranks
+                                 and the buffer tree of the skid entry's load
+                                 enable to its flops (``u_input.skid_q[113]``)
+setup, WC, register to register  +1377.0 ps: rank 2's leading-zero count
                                  (``u_stage_a.lz_out.lzc[1]``) through the
                                  plan's FIX digit count to rank 3's keep
                                  (``u_stage_b.sh_out.keep[3]``)
-hold, BC, worst slack            +49.6 ps, TNS 0: the load-enable loop of
-                                 one of rank 2's flops
-                                 (``u_stage_a.lz_out.rnd[2]`` to itself)
-standard cells                   5834 (779 flops, 391 tap cells), 738 um²
+hold, BC, worst slack            +14.5 ps, TNS 0: in_valid_i (0 ps earliest
+                                 arrival) through its input buffer and five
+                                 hold buffers to the skid entry
+                                 (``u_input.skid_q[109]``)
+hold, BC, register to register   +49.6 ps: the load-enable loop of one of
+                                 rank 2's flops (``u_stage_a.lz_out.rnd[2]``
+                                 to itself)
+hold buffers                     1118, inserted by the hold repair after
+                                 clock-tree synthesis (364 endpoints); none
+                                 after global route
+standard cells                   5494 synthesized (716 um²); 6949 laid out
+                                 (779 flops, 391 tap cells), 820 um²
 die, core                        46.3 um square (2144 um²), 1779 um² core;
-                                 41.5 % used
-routing                          5567 nets, every one routed; 0 DRC
-                                 violations, 0 antenna violations
+                                 46.1 % used
+routing                          6685 nets, every one routed; 0 DRC
+                                 violations after the last of 4 iterations,
+                                 0 antenna violations
 ================================ =============================================
 
-The slack leaves room: the deepest register-to-register stage takes about half of the
-cycle at the slow corner.
+The worst hold path now starts at a port: an input may change at the edge (0 ps), while
+the clock reaches the flops about 75 ps later at the fast corner, so the hold repair pads
+the short input paths, and those buffers also lengthen out_ready_i's path at the slow
+corner. The 1.0 release run of ``make pnr-norm``, before the port ``-min`` delays, gave
++1330 ps setup and +49.6 ps hold (its worst hold path the register-to-register one
+above), with 5834 cells laid out. The slack leaves room: the deepest register-to-register
+stage takes a little under half of the cycle at the slow corner.
 
 ``make gls-norm`` (also outside the per-landing checks; ``PNR_NORM_DIR`` names the run)
 simulates that run's synthesized netlist (``1_2_yosys.v``) in Icarus on the platform's RVT
@@ -1586,5 +1605,5 @@ held for four edges, every output is known and zero out of reset (in_ready_o low
 first clock), and the 1626 vectors of ``tests/cases/norm_d32_16.txt`` (expected values from
 Python's ``decimal``) stream through under full rate, then random valid and ready with
 stalls; every result and tag is compared in order and in_ready_o and out_valid_o are
-checked known every clock. Run on the netlist of the run above: 1626 results in 2581
-clocks, 0 mismatches, ``PASS gls-norm``.
+checked known every clock. Run by ``make gls-norm`` on the netlist of the run above (5494
+cells): 1626 vectors in 2581 clocks, 0 mismatches, ``PASS gls-norm``.

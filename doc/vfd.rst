@@ -1210,25 +1210,40 @@ the flow's exit status.
      - standard cells only (the display memory is 320 flops); a square core at 40%
        utilisation of the synthesized area, placement density 0.6
 
-One run of ``make pnr-vfd`` on the version 1.0 RTL, to the end. Figures from the flow's final
-reports (``6_finish.rpt``, the detailed router's and antenna checker's logs), with
-extracted parasitics:
+One run of ``make pnr-vfd`` under these port delays, ``-min`` included, on the version 1.0
+RTL, to the end. Its verdict line: ``setup WC +1092.2 ps, hold BC +12.0 ps, DRC 0, unrouted
+nets 0 of 6021, cells 6064 synthesized, 6400 laid out``, then ``PASS pnr-vfd``; each worst
+slack is the worst over both corners, the corner named that of its worst path. Figures from
+the flow's final reports (``6_finish.rpt``, the stage metrics, the clock-tree stage's,
+detailed router's and antenna checker's logs), with extracted parasitics:
 
 ============================== ==============================================
 figure                         value
 ============================== ==============================================
-worst setup slack, WC          +1098.9 ps (minimum period 1401.1 ps, 713.7 MHz)
-worst hold slack, BC           +45.0 ps
+worst setup slack, WC          +1092.2 ps (minimum period 1407.8 ps, 710.3 MHz)
+register to register, WC       +1094.8 ps
+worst hold slack, BC           +12.0 ps
+register to register, BC       +45.2 ps
 setup and hold violations      0 and 0
-router DRC violations          0 after the last of 7 iterations
+hold buffers                   178, after clock-tree synthesis; none after global route
+router DRC violations          0 after the last of 5 iterations
 antenna violations             0
-nets routed                    5,843 of 5,843 (global and detailed route)
-standard cells                 6,222 (620 flops), 759 um^2 at 41% of a 1,852 um^2 core
+nets routed                    6,021 of 6,021 (global and detailed route)
+standard cells                 6,064 synthesized; 6,400 laid out (620 flops, 398 tap
+                               cells), 772 um^2 at 41.7% of a 1,852 um^2 core
 ============================== ==============================================
 
-The worst setup path starts at the front-bank select and ends at the anode pattern
-register: the bank mux over every entry, the leading-zero chain and the grid's entry
-select. The worst hold path is the anode pattern register to the ``anode_o`` flop.
-``make gls-vfd`` on this run's synthesized netlist: ``PASS gls-vfd`` (see Verification). Not
-run: a layout at GRIDS = 2
-or 12.
+The worst setup path starts at ``wb_dat_i[25]`` (500 ps input delay) and runs through three
+hold buffers and its input buffer, the register unit's check of a written filament timing
+(the dead time against the half period), the refusal and the write grant, to a back-bank
+entry (``u_dmem.banks_q[235]``). The worst register-to-register setup path starts at the
+front-bank select and ends at the anode pattern register: the bank mux over every entry,
+the leading-zero chain and the grid's entry select. The worst hold path is ``wb_dat_i[7]``
+(0 ps earliest arrival) through a hold buffer, its input buffer and a placement buffer to
+the prescaler register (``u_regs.prescale_q[7]``): an input may change at the edge while
+the clock reaches the flops about 70 ps later at the fast corner, so the hold repair pads
+the short input paths. Register to register, it is the anode pattern register to the
+``anode_o`` flop. The 1.0 release run of ``make pnr-vfd``, before the port ``-min`` delays,
+gave +1098.9 ps setup and +45.0 ps hold with 6,222 cells laid out. ``make gls-vfd`` on this
+run's synthesized netlist (6,064 cells): ``PASS gls-vfd`` (see Verification). Not run: a
+layout at GRIDS = 2 or 12.

@@ -107,9 +107,10 @@ not yet released and is covered by lint, test and elab only. `make pnr-<block>` 
   capacity 6, results held until taken, latency 4). Each is also a concurrent assertion
   in every test build.
 - `make mutants-norm`: 30 of 30 one-line faults killed, none waived.
-- `make pnr-norm` at IN_DIGITS 32 / OUT_DIGITS 16: +1330 ps setup (WC), +49.6 ps hold
-  (BC), 0 DRC, 5,834 cells, every net routed. `make gls-norm`: the synthesized netlist
-  from X in Icarus, every output known after reset, 1,626 vectors with 0 mismatches.
+- `make pnr-norm` at IN_DIGITS 32 / OUT_DIGITS 16, with the port -min delays: +1182.6 ps
+  setup (WC), +14.5 ps hold (BC), 0 DRC, 5,494 cells synthesized and 6,949 laid out, every
+  net routed (6,685). `make gls-norm` on that run's synthesized netlist: from X in Icarus,
+  every output known after reset, 1,626 vectors with 0 mismatches.
 
 ### pundit_kam, every release check but the layout (`doc/kam.rst`)
 
@@ -180,9 +181,10 @@ not yet released and is covered by lint, test and elab only. `make pnr-<block>` 
   on, anodes changing only with every grid off, the filament legs never high together,
   the register rules; each also a concurrent assertion in every test build.
 - `make mutants-vfd`: 30 of 30 one-line faults killed, none waived.
-- `make pnr-vfd` at GRIDS 16: +1098.9 ps setup (WC), +45.0 ps hold (BC), 0 DRC, 6,222
-  cells, every net routed. `make gls-vfd` passes on its synthesized netlist (every grid,
-  anode and filament output 0 out of reset, a frame checked at the ports).
+- `make pnr-vfd` at GRIDS 16, with the port -min delays: +1092.2 ps setup (WC), +12.0 ps
+  hold (BC), 0 DRC, 6,064 cells synthesized and 6,400 laid out, every net routed (6,021).
+  `make gls-vfd` passes on that run's synthesized netlist (every grid, anode and filament
+  output 0 out of reset, a frame checked at the ports).
 
 ### pundit_boot, not yet released (`doc/boot.rst`)
 
