@@ -1,7 +1,8 @@
 // pdrum_gls_tb: gate-level test of the synthesized pundit_drum netlist in Icarus. From X it
-// checks that reset turns every drum output off and leaves every control output known, then
-// prints one line over Wishbone on a drum driven here and checks each hammer, the colour, the
-// feed and the motor against the clocks of the chapter's firing pipeline and line sequencer.
+// checks that reset turns every drum output off and leaves every control output known, that
+// START is refused with the reset interval pair, then prints one line over Wishbone on a drum
+// driven here and checks each hammer, the colour, the feed and the motor against the clocks of
+// the chapter's tracker, firing pipeline and line sequencer.
 module pdrum_gls_tb;
 
   // The flow lays the block out at the most columns.
@@ -21,9 +22,12 @@ module pdrum_gls_tb;
   localparam logic [11:0] ADDR_SPINUP_TIME = 12'h028;
   localparam logic [11:0] ADDR_STALL_TIME = 12'h02C;
   localparam logic [11:0] ADDR_IDLE_TIME = 12'h030;
+  localparam logic [11:0] ADDR_MIN_INTERVAL = 12'h038;
+  localparam logic [11:0] ADDR_MAX_INTERVAL = 12'h03C;
   localparam logic [11:0] ADDR_ATTR0 = 12'h040;
   localparam logic [11:0] ADDR_BANK0_FIRST = 12'h100;
   localparam logic [3:0] SEL_ALL = 4'b1111;
+  localparam int STATUS_RUNNING = 0;
   localparam int STATUS_STATE_LSB = 4;
   localparam int STATUS_BANK0_LSB = 8;
   localparam int STATUS_LINE_REVS_LSB = 24;
@@ -58,10 +62,20 @@ module pdrum_gls_tb;
   localparam int TEST_STALL_TIME = 100_000;
   localparam int TEST_IDLE_TIME = 100_000;
   // The drum: one timing mark every MARK_PERIOD clocks, each seen for MARK_CLOCKS edges; the
-  // reset mark is seen at the same edges as position 0's.
+  // reset mark is seen at the same edges as position 0's. It turns from the ARMED state on and
+  // keeps turning until the STOP, so no interval ends long.
   localparam int MARK_PERIOD = 40;
   localparam int MARK_CLOCKS = 2;
-  localparam int TEST_REVS = 3;
+  // The chapter's interval pair for a nominal interval of 40 clocks, 10% speed tolerance and 2
+  // clocks of jitter: floor(36) - 2 and ceil(44) + 2, 46 below 2 x 34.
+  localparam int TEST_MIN_INTERVAL = 34;
+  localparam int TEST_MAX_INTERVAL = 46;
+  // Revolutions whose mark edges are kept. The first reset pulse synchronizes, with no timing
+  // pulse seen before it, so its revolution is not fully checked; the second closes that one
+  // (no rev_start) and begins a checked one; the third starts the line, which strikes in
+  // revolutions 2 and 3.
+  localparam int FIRST_PRINT_REV = 2;
+  localparam int TEST_REVS = 5;
   localparam int NO_PRINT_COLUMN = COLUMNS / 2;
   localparam int NO_EDGE = -1;
 
@@ -255,12 +269,23 @@ module pdrum_gls_tb;
     return col != NO_PRINT_COLUMN;
   endfunction
 
-  // The drum, from clock first_mark_clock on: tp_i is first seen at the edge after it.
-  int mark_edge[TEST_REVS][TEST_POSITIONS];
-  task automatic turn_drum();
-    for (int rev = 0; rev < TEST_REVS; rev++) begin
+  // The drum, while drum_on: each mark's tp_i is first seen at the edge after the falling edge
+  // that raises it; the first TEST_REVS revolutions' edges are kept, drum_revs counts them.
+  int   mark_edge [TEST_REVS][TEST_POSITIONS];
+  logic drum_on;
+  int   drum_revs;
+  initial begin
+    tp        = 1'b0;
+    rp        = 1'b0;
+    drum_on   = 1'b0;
+    drum_revs = 0;
+    wait (drum_on === 1'b1);
+    @(negedge clk);
+    while (drum_on === 1'b1) begin
       for (int pos = 0; pos < TEST_POSITIONS; pos++) begin
-        mark_edge[rev][pos] = edge_count + 1;
+        if (drum_revs < TEST_REVS) begin
+          mark_edge[drum_revs][pos] = edge_count + 1;
+        end
         tp = 1'b1;
         rp = pos == 0;
         repeat (MARK_CLOCKS) begin
@@ -272,27 +297,32 @@ module pdrum_gls_tb;
           @(negedge clk);
         end
       end
+      drum_revs++;
     end
-  endtask
+  end
 
-  // Expected strikes from the chapter: at each timing pulse the lowest columns still to
-  // print at its position, MAX_SIMUL at most (every timer is idle again by the next pulse,
-  // as DELAY + ON_TIME is below MARK_PERIOD), on from clock c + N + 1 + DELAY.
+  // Expected strikes from the chapter: from the line's first revolution, at each timing pulse
+  // the lowest columns still to print at its position, MAX_SIMUL at most (every timer is idle
+  // again by the next pulse, as DELAY + ON_TIME is below MARK_PERIOD), on from clock
+  // c + N + 1 + DELAY. The line ends at X = max(X0, E + MIN_INTERVAL): X0 the clock the last
+  // hammer is off, E the last filtered timing edge before it (short_window low from there).
   int want_first[COLUMNS];
   int want_revs;
   int want_end;
+  int want_line_end;
   task automatic expected_strikes();
     logic [COLUMNS-1:0] todo;
     int                 picked;
+    int                 last_edge;
     for (int col = 0; col < COLUMNS; col++) begin
       todo[col] = column_prints(col);
       want_first[col] = NO_EDGE;
     end
     want_revs = 0;
     want_end  = NO_EDGE;
-    for (int rev = 0; rev < TEST_REVS; rev++) begin
+    for (int rev = FIRST_PRINT_REV; rev < TEST_REVS; rev++) begin
       if (todo != '0) begin
-        want_revs = rev + 1;
+        want_revs = rev - FIRST_PRINT_REV + 1;
       end
       for (int pos = 0; pos < TEST_POSITIONS; pos++) begin
         picked = 0;
@@ -305,6 +335,18 @@ module pdrum_gls_tb;
           end
         end
       end
+    end
+    last_edge = NO_EDGE;
+    for (int rev = 0; rev < TEST_REVS; rev++) begin
+      for (int pos = 0; pos < TEST_POSITIONS; pos++) begin
+        if (mark_edge[rev][pos] + TEST_WIDTH + 1 < want_end) begin
+          last_edge = mark_edge[rev][pos] + TEST_WIDTH + 1;
+        end
+      end
+    end
+    want_line_end = want_end;
+    if (last_edge + TEST_MIN_INTERVAL > want_line_end) begin
+      want_line_end = last_edge + TEST_MIN_INTERVAL;
     end
   endtask
 
@@ -332,6 +374,19 @@ module pdrum_gls_tb;
     end
   endtask
 
+  // START with the reset pair (MAX_INTERVAL >= 2 x MIN_INTERVAL) is refused and leaves RUNNING
+  // 0; the chapter's pair for this drum is then written.
+  task automatic start_refused();
+    logic [31:0] word;
+    logic        err;
+    wb_transfer(ADDR_COMMAND, 1'b1, 32'(1) << COMMAND_START, word, err);
+    expect_bit("ERR for START with the reset interval pair", err, 1'b1);
+    wb_read(ADDR_STATUS, word);
+    expect_bit("STATUS.RUNNING after the refused START", word[STATUS_RUNNING], 1'b0);
+    wb_write(ADDR_MIN_INTERVAL, 32'(TEST_MIN_INTERVAL));
+    wb_write(ADDR_MAX_INTERVAL, 32'(TEST_MAX_INTERVAL));
+  endtask
+
   task automatic print_line();
     logic [31:0] word;
     int          queue_edge;
@@ -353,7 +408,8 @@ module pdrum_gls_tb;
     expect_bit("color_o when ARMED (RED 1)", color, 1'b1);
     wait_state(STATE_ARMED);
     expect_value("clock of ARMED", armed_clock, queue_edge + TEST_SPINUP_TIME + 2);
-    turn_drum();
+    drum_on = 1'b1;
+    wait (drum_revs == TEST_REVS);
     expected_strikes();
     for (int col = 0; col < COLUMNS; col++) begin
       expect_value($sformatf("hammer %0d pulses", col), pulse_count[col], column_prints(col
@@ -363,8 +419,8 @@ module pdrum_gls_tb;
         expect_value($sformatf("hammer %0d clocks on", col), pulse_length[col], TEST_ON_TIME);
       end
     end
-    $display("  %0d columns struck in %0d revolutions, last hammer off in clock %0d", COLUMNS - 1,
-             want_revs, want_end);
+    $display("  %0d columns struck in %0d revolutions, last hammer off in clock %0d, line end %0d",
+             COLUMNS - 1, want_revs, want_end, want_line_end);
     wb_read(ADDR_STATUS, word);
     expect_value("STATUS.LINE_REVS", int'(word[STATUS_LINE_REVS_LSB+:5]), want_revs);
     expect_value("STATUS.BANK0", int'(word[STATUS_BANK0_LSB+:2]), BANK_FREE);
@@ -373,8 +429,7 @@ module pdrum_gls_tb;
     expect_bit("irq_o", irq, 1'b1);
   endtask
 
-  // Colour and feed around the line's end X (the last hammer 0 again): colour up to X,
-  // feed in X + 1 .. X + FEED_TIME.
+  // Colour and feed around the line's end X: colour up to X, feed in X + 1 .. X + FEED_TIME.
   int color_last;
   int feed_first;
   int feed_last;
@@ -400,6 +455,7 @@ module pdrum_gls_tb;
       $display("  hammers %b after STOP", hammer);
       check_errors++;
     end
+    drum_on = 1'b0;
   endtask
 
   initial begin
@@ -425,8 +481,6 @@ module pdrum_gls_tb;
     wb_sel   = 'x;
     wb_we    = 1'bx;
     wb_dat_w = 'x;
-    tp       = 1'b0;
-    rp       = 1'b0;
     repeat (RESET_CYCLES) begin
       @(posedge clk);
     end
@@ -454,10 +508,13 @@ module pdrum_gls_tb;
     program_line();
     report("registers");
 
+    start_refused();
+    report("start_refused");
+
     print_line();
-    expect_value("last clock of color_o", color_last, want_end);
-    expect_value("first clock of feed_o", feed_first, want_end + 1);
-    expect_value("last clock of feed_o", feed_last, want_end + TEST_FEED_TIME);
+    expect_value("last clock of color_o", color_last, want_line_end);
+    expect_value("first clock of feed_o", feed_first, want_line_end + 1);
+    expect_value("last clock of feed_o", feed_last, want_line_end + TEST_FEED_TIME);
     report("line");
 
     stop_drum();

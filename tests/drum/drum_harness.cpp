@@ -276,8 +276,8 @@ void Harness::configure(const Settings& s) {
       {ADDR_STALL_TIME, s.stall_time},
       {ADDR_IDLE_TIME, s.idle_time},
   };
-  // The interval registers are written only when they change, so that a run with their reset
-  // values takes the same bus clocks as before they existed.
+  // The interval registers are written only when they change, so that a reconfiguration that
+  // keeps the pair takes no bus clocks for it.
   std::vector<std::pair<uint32_t, uint32_t>> all = block;
   if (model_.min_interval() != s.min_interval) all.push_back({ADDR_MIN_INTERVAL, s.min_interval});
   if (model_.max_interval() != s.max_interval) all.push_back({ADDR_MAX_INTERVAL, s.max_interval});

@@ -53,9 +53,11 @@ struct Settings {
   uint32_t spinup_time = 200;
   uint32_t stall_time = 600;
   uint32_t idle_time = 3000;
-  // The reset values: both interval checks off.
-  uint32_t min_interval = MIN_INTERVAL_RESET;
-  uint32_t max_interval = MAX_INTERVAL_RESET;
+  // START is refused with the reset values (MAX_INTERVAL >= 2 * MIN_INTERVAL): the pair the
+  // chapter's formula gives for the default plant's 64 clocks a mark, 10% speed tolerance and
+  // 4 clocks of edge jitter. standard_rig() works it out again for its own period.
+  uint32_t min_interval = 53;
+  uint32_t max_interval = 75;
 };
 
 // Clocking: each clock is a falling edge, the sample point, the drive for the coming rising

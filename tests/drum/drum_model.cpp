@@ -57,7 +57,7 @@ void DrumModel::reset() {
   next_ = print_bank_ = 0;
   tp_.clear();
   rp_.clear();
-  synced_ = tp_event_ = rev_start_ = sync_err_ = seen_ = false;
+  synced_ = tp_event_ = rev_start_ = sync_err_ = seen_ = checked_ = false;
   sync_kind_ = SYNC_NONE;
   count_ = tp_pos_ = 0;
   gap_ = 0;
@@ -98,6 +98,14 @@ bool DrumModel::at_speed() const {
 }
 
 bool DrumModel::checking() const { return synced_ && at_speed() && seen_; }
+
+bool DrumModel::short_window() const {
+  return gap_ + 1 < static_cast<uint64_t>(min_interval_);
+}
+
+bool DrumModel::interval_pair_ok() const {
+  return static_cast<uint64_t>(max_interval_) < 2 * static_cast<uint64_t>(min_interval_);
+}
 
 unsigned DrumModel::kind_now(int* matched) const {
   const bool tp = tp_.rise, rp = rp_.rise;
@@ -155,6 +163,8 @@ bool DrumModel::refused_rule(bool we, uint32_t byte_addr, uint32_t sel, uint32_t
       const unsigned bank = (data >> CMD_BANK_LSB) & 1u;
       if (start && stop) return true;
       if (stop && queue) return true;
+      // START only with interval checks that find every missing and extra pulse.
+      if (start && !interval_pair_ok()) return true;
       if (queue && (role_[bank] != BANK_FREE || bank_bad(bank) || stopping)) return true;
       return false;
     }
@@ -300,6 +310,7 @@ void DrumModel::edge(const PortsIn& in) {
   const bool pending = role_[0] == BANK_QUEUED || role_[1] == BANK_QUEUED;
   const bool stop = stop_now();
   const bool idle_now = idle();
+  const bool short_window_now = short_window();
   const bool line_abort = state_ == SEQ_PRINT && (stop || sync_err_);
   int kinds_matched = 0;
   const unsigned kind = kind_now(&kinds_matched);
@@ -355,7 +366,9 @@ void DrumModel::edge(const PortsIn& in) {
       // Cut off: the bank stays PRINTING and the line is struck again from the next
       // rev_start; LINE_REVS holds.
       next_state = SEQ_ARMED;
-    } else if (idle_now) {
+    } else if (idle_now && !short_window_now) {
+      // A timing pulse before short_window falls would show the last one extra: the line
+      // ends only once none can.
       next_state = SEQ_FEED;
       next_count = 0;
       release = true;
@@ -498,6 +511,7 @@ void DrumModel::edge(const PortsIn& in) {
   const unsigned sync_kind_before = sync_kind_;
   const uint64_t interval = gap_ + 1;
   const bool seen_before = seen_, synced_before = synced_;
+  const bool at_speed_before = at_speed();
   tp_event_ = rev_start_ = sync_err_ = false;
   sync_kind_ = SYNC_NONE;
   if (!motor_on) {
@@ -505,6 +519,7 @@ void DrumModel::edge(const PortsIn& in) {
     count_ = 0;
     gap_ = 0;
     seen_ = false;
+    checked_ = false;
   } else {
     gap_ = tp ? 0 : gap_ + 1;
     seen_ = seen_ || tp;
@@ -514,8 +529,12 @@ void DrumModel::edge(const PortsIn& in) {
       synced_ = false;
       count_ = 0;
     } else if (rp) {
+      // Only a reset pulse that closes a counted revolution starts one (the pulse that
+      // synchronizes could be spurious), and only if every interval of it was checked: begun
+      // at speed with a timing pulse seen since the motor started.
+      rev_start_ = synced_ && checked_;
+      checked_ = at_speed_before && seen_before;
       synced_ = true;
-      rev_start_ = true;
       count_ = tp ? 1 : 0;
       if (tp) {
         tp_event_ = true;
@@ -555,6 +574,8 @@ void DrumModel::edge(const PortsIn& in) {
   ev.flush = flush;
   ev.release = release;
   ev.idle = idle_now;
+  ev.short_window = short_window_now;
+  ev.synchronizing = motor_on && kind == SYNC_NONE && rp && !synced_before;
   ev.state = state_before;
   ev.todo = todo_before;
   ev.busy = busy;

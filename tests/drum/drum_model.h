@@ -1,7 +1,8 @@
 // Clock-by-clock reference model of pundit_drum, written from the specification's drum
-// chapter: host port and refusal rules, sensor filters, tracker with its count and interval
-// checks, line buffer, scheduler with pulse timers, line sequencer with the re-strike of a line
-// cut off by a SYNC fault, and interrupts, each taking every edge together.
+// chapter: host port and refusal rules (START only with a complete interval pair), sensor
+// filters, tracker with its count and interval checks, line buffer, scheduler with pulse
+// timers, line sequencer (lines start at a counted, checked revolution and end once
+// short_window falls).
 #pragma once
 #include <cstdint>
 #include <vector>
@@ -67,6 +68,8 @@ struct EdgeEvents {
   bool line_start = false, line_done = false, line_abort = false, arm = false, flush = false,
        release = false;
   bool idle = false;      // scheduler idle in that clock
+  bool short_window = false;   // short_window in that clock
+  bool synchronizing = false;  // a reset pulse in that clock synchronized (no rev_start)
   unsigned state = 0;     // sequencer state in that clock
   uint32_t todo = 0;      // columns still to print in that clock
   uint32_t busy = 0;      // busy timers in that clock
@@ -109,6 +112,8 @@ class DrumModel {
   bool stop_now() const;   // the sequencer stops at the edge that ends the current clock
   bool at_speed() const;
   bool checking() const;
+  bool short_window() const;      // a timing pulse in the current clock would be SHORT
+  bool interval_pair_ok() const;  // MAX_INTERVAL < 2 * MIN_INTERVAL: START accepted
   unsigned kind_now(int* matched = nullptr) const;  // SYNC fault found in the current clock
   unsigned sync_fault() const { return sync_fault_; }
   bool sync_err() const { return sync_err_; }
@@ -118,6 +123,7 @@ class DrumModel {
   bool rev_start() const { return rev_start_; }
   uint64_t gap() const { return gap_; }
   bool seen() const { return seen_; }
+  bool revolution_checked() const { return checked_; }
   uint32_t min_interval() const { return min_interval_; }
   uint32_t max_interval() const { return max_interval_; }
   uint32_t stall_time() const { return stall_time_; }
@@ -162,6 +168,7 @@ class DrumModel {
   // Sensors and tracker.
   SensorModel tp_, rp_;
   bool synced_ = false, tp_event_ = false, rev_start_ = false, sync_err_ = false, seen_ = false;
+  bool checked_ = false;  // the revolution since the last reset pulse began at speed, pulse seen
   unsigned sync_kind_ = SYNC_NONE;
   uint32_t count_ = 0, tp_pos_ = 0;
   uint64_t gap_ = 0;

@@ -46,6 +46,10 @@ bool DrumPlant::clean_tp(double angle) const {
 bool DrumPlant::clean_rp(double angle) const {
   const double marks = config_.marks;
   const int64_t rev = static_cast<int64_t>(std::floor((angle + config_.rp_lead) / marks));
+  for (double extra : extra_reset_) {
+    const double from = angle - extra;
+    if (from >= 0.0 && from < config_.rp_high) return true;
+  }
   if (missing_reset_.count(rev)) return false;
   const double into = angle - (static_cast<double>(rev) * marks - config_.rp_lead);
   return into >= 0.0 && into < config_.rp_high;
@@ -78,7 +82,7 @@ void DrumPlant::step(uint64_t clock, bool motor, uint32_t hammer) {
   const double full = full_speed();
   if (jammed_) {
     speed_ = 0.0;
-  } else if (motor) {
+  } else if (motor || config_.free_running) {
     speed_ = config_.spinup_clocks > 0.0 ? std::fmin(full, speed_ + full / config_.spinup_clocks)
                                          : full;
   } else {

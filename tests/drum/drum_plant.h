@@ -1,7 +1,7 @@
 // Drum plant: a print drum turning at a programmable speed under motor_o, with spin-up and
 // coast, timing and reset marks read by sensors with jitter, bounce and glitches, a jam that
-// stops it, missing, extra, early and late timing marks and missing reset marks at chosen
-// places, and a record of every hammer pulse with the drum position under it at the strike.
+// stops it, missing, extra, early and late timing marks and missing or spurious reset marks at
+// chosen places, and a record of every hammer pulse with the drum position under it.
 #pragma once
 #include <cstdint>
 #include <map>
@@ -24,6 +24,7 @@ struct PlantConfig {
   int bounce_clocks = 0;       // chatter after each clean sensor edge, in clocks
   double strike_offset = 0.5;  // character p is under the hammer at drum angle p + this
   double start_angle = 0.55;   // drum angle when the test starts, in marks
+  bool free_running = false;   // turns at full speed whether motor_o is on or not
 };
 
 // One hammer pulse as the plant saw it.
@@ -56,12 +57,15 @@ class DrumPlant {
   void drop_mark(int64_t absolute_mark) { missing_.insert(absolute_mark); }
   void drop_reset(int64_t revolution) { missing_reset_.insert(revolution); }
   void extra_mark(double absolute_angle) { extra_.insert(absolute_angle); }
+  // A spurious reset mark starting at `absolute_angle`, as long as a real one.
+  void extra_reset(double absolute_angle) { extra_reset_.insert(absolute_angle); }
   // An early (negative) or late (positive) mark: moved by `offset` marks, |offset| < 1.
   void shift_mark(int64_t absolute_mark, double offset) { shift_[absolute_mark] = offset; }
   void clear_faults() {
     missing_.clear();
     missing_reset_.clear();
     extra_.clear();
+    extra_reset_.clear();
     shift_.clear();
   }
   // Drive a sensor directly from clock `from` for `length` clocks (over the drum's level).
@@ -97,7 +101,7 @@ class DrumPlant {
   double angle_, speed_ = 0.0;
   bool jammed_ = false, sensors_off_ = false;
   std::set<int64_t> missing_, missing_reset_;
-  std::set<double> extra_;
+  std::set<double> extra_, extra_reset_;
   std::map<int64_t, double> shift_;
   std::map<uint64_t, std::pair<uint64_t, bool>> tp_force_, rp_force_;
   bool tp_clean_ = false, rp_clean_ = false, tp_out_ = false, rp_out_ = false;

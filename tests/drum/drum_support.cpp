@@ -41,6 +41,16 @@ double strike_offset_for(const Settings& settings, double period) {
   return (static_cast<double>(settings.tp_width) + 2.5 + settings.delay) / period;
 }
 
+void set_interval_pair(Settings& settings, double nominal, uint32_t tolerance_percent,
+                       uint32_t jitter) {
+  // In hundredths, so that an exact product (40 clocks at 10%: 44) is not rounded up by the
+  // binary fraction of 1.1.
+  const double slow = nominal * (100.0 - tolerance_percent);
+  const double fast = nominal * (100.0 + tolerance_percent);
+  settings.min_interval = static_cast<uint32_t>(std::floor(slow / 100.0 + 1e-9)) - jitter;
+  settings.max_interval = static_cast<uint32_t>(std::ceil(fast / 100.0 - 1e-9)) + jitter;
+}
+
 Rig standard_rig(double period, uint32_t filter, uint32_t delay, uint32_t on_time,
                  uint32_t positions) {
   Rig rig;
@@ -52,6 +62,7 @@ Rig standard_rig(double period, uint32_t filter, uint32_t delay, uint32_t on_tim
   rig.plant.marks = static_cast<int>(positions);
   rig.plant.period = period;
   rig.plant.strike_offset = strike_offset_for(rig.settings, period);
+  set_interval_pair(rig.settings, period);
   // A multiple of 1/128 off the 1/64 grid: at a period of 64 clocks the drum is exactly
   // periodic and never stands exactly on a mark's edge.
   rig.plant.start_angle = 3.5546875;
@@ -204,10 +215,15 @@ void SyncWatch::sample(Harness& h) {
       fault.strike_first = h.plant().strikes().size();
     }
     if (fault.restart == 0) {
-      if (out.hammer != 0)
-        h.fail(what + ": hammer_o " + hex(out.hammer) + " in clock " + std::to_string(now) +
+      if (out.hammer != 0 && !fault.hammer_reported) {
+        h.fail(what + ": hammer_o " + hex(out.hammer) + " from clock " + std::to_string(now) +
                ", between F+2 and the re-strike");
-      if (out.feed) h.fail(what + ": feed_o for the cut attempt in clock " + std::to_string(now));
+        fault.hammer_reported = true;
+      }
+      if (out.feed && !fault.feed_reported) {
+        h.fail(what + ": feed_o for the cut attempt from clock " + std::to_string(now));
+        fault.feed_reported = true;
+      }
       if (ev.line_done) h.fail(what + ": LINE_DONE for the cut attempt");
     } else if (fault.done == 0 && ev.line_done) {
       fault.done = now;

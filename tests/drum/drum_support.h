@@ -39,6 +39,11 @@ struct Rig {
 Rig standard_rig(double period = 64.0, uint32_t filter = 8, uint32_t delay = 23,
                  uint32_t on_time = 20, uint32_t positions = 16);
 double strike_offset_for(const Settings& settings, double period);
+// MIN_INTERVAL = floor(I0 (1 - t)) - J and MAX_INTERVAL = ceil(I0 (1 + t)) + J, the chapter's
+// choice for a nominal interval I0 in clocks, speed tolerance t (in percent) and edge jitter J
+// in clocks.
+void set_interval_pair(Settings& settings, double nominal, uint32_t tolerance_percent = 10,
+                       uint32_t jitter = 4);
 
 // Lines: one entry word per column.
 std::vector<uint32_t> blank_line(int columns);
@@ -80,6 +85,9 @@ struct SyncFault {
   size_t strike_first = 0;     // plant strike record at the re-strike
   uint64_t done = 0;           // edge of the re-strike's LINE_DONE (0: none yet)
   bool hammer_on_at_f1 = false;  // a hammer on in clock F+1 (cut short at F+2)
+  // The first clock of each kind of violation is reported, so that one fault cannot bury the
+  // other checks.
+  bool hammer_reported = false, feed_reported = false;
 };
 
 class SyncWatch {

@@ -1,8 +1,8 @@
 // Error, STOP, interrupt and reset tests of pundit_drum: a stall at every phase of a
 // revolution and in every motor state; SYNC faults from a missing or extra timing pulse at
-// every position and a missing reset pulse, with the count checks alone and at speed, each
-// cut-off line struck again whole; QUEUE refused in the stall clock; STOP in every state; the
-// interrupt rules; reset in a strike, a feed and a spin-up; random initial state.
+// every position and a missing reset pulse, each cut-off line struck again whole; QUEUE
+// refused in the stall clock; STOP in every state; the interrupt rules; reset in a strike, a
+// feed and a spin-up; random initial state.
 #include <cmath>
 
 #include "drum_support.h"
@@ -50,12 +50,19 @@ bool wait_gap_after(Harness& h, int position, uint64_t max_cycles) {
 PDRUM_TEST(stall) {
   Harness h(columns, SEED_KESTREL, "stall");
   const Rig rig = standard_rig();
+  // MAX_INTERVAL at STALL_TIME: the gap check gives way to the stall (the chapter's G = S row),
+  // so a jam stops a printing line instead of cutting it off first.
+  Rig print_rig = rig;
+  print_rig.settings.stall_time = 100;
+  print_rig.settings.max_interval = print_rig.settings.stall_time;
   PortLog log;
   log.attach(h);
   int cases = 0;
   // Printing, jammed in the gap after each position of the line's revolution.
   for (int position = 0; position < 16; ++position) {
-    const std::vector<uint32_t> line = start_line(h, rig, position & 1);
+    const std::vector<uint32_t> line = start_line(h, print_rig, position & 1);
+    // The stall's own interrupt, not SYNC's.
+    h.set(ADDR_IRQ_EN, CAUSE_STALL);
     const std::string what = "stall after position " + std::to_string(position);
     if (!h.wait_state(SEQ_PRINT, 4 * REV_CLOCKS)) continue;
     if (!wait_gap_after(h, position, 2 * REV_CLOCKS)) {
@@ -65,7 +72,8 @@ PDRUM_TEST(stall) {
     h.plant().jam(true);
     const uint64_t last_rise = h.plant().tp_rises().back();
     // stall high in clock T + S (T: the last filtered edge); every output 0 from T + S + 1.
-    const uint64_t stall_clock = last_rise + rig.settings.tp_width + 1 + rig.settings.stall_time;
+    const uint64_t stall_clock =
+        last_rise + print_rig.settings.tp_width + 1 + print_rig.settings.stall_time;
     if (position == 7) {
       // QUEUE in the stall clock is refused; one transfer later it is accepted (stopped).
       h.set_max_gap(0);
@@ -154,15 +162,11 @@ PDRUM_TEST(sync_errors) {
   watch.attach(h);
   int cases = 0, cut = 0, ended_first = 0;
   enum Kind { MISSING, EXTRA, NO_RESET };
-  // With the reset values of MIN_INTERVAL and MAX_INTERVAL only the count checks run (COUNT,
-  // EXTRA); with the limits of a drum at speed (53 and 75 clocks at 64 a mark) a missing
-  // pulse is LONG and an extra one SHORT, found where they happen.
-  for (int intervals = 0; intervals <= 1; ++intervals) {
-    Rig rig = standard_rig();
-    if (intervals) {
-      rig.settings.min_interval = 53;
-      rig.settings.max_interval = 75;
-    }
+  // START needs a complete interval pair, so the count checks never run alone (the refusal is
+  // start_refused's): with the limits of a drum at speed (53 and 75 clocks at 64 a mark) a
+  // missing pulse is LONG and an extra one SHORT, found where they happen.
+  {
+    const Rig rig = standard_rig();
     for (int kind = MISSING; kind <= NO_RESET; ++kind) {
       const int positions = kind == NO_RESET ? 1 : 16;
       for (int position = 0; position < positions; ++position) {
@@ -170,7 +174,7 @@ PDRUM_TEST(sync_errors) {
         const std::vector<uint32_t> line = start_line(h, rig, bank);
         h.plant().clear_faults();
         const std::string what =
-            std::string(intervals ? "at speed, " : "count checks, ") +
+            std::string("at speed, ") +
             (kind == MISSING ? "missing" : kind == EXTRA ? "extra" : "no reset") +
             " pulse at position " + std::to_string(position);
         if (!h.wait_state(SEQ_PRINT, 4 * REV_CLOCKS)) continue;
@@ -188,8 +192,8 @@ PDRUM_TEST(sync_errors) {
         const SyncFault fault = watch.faults.back();
         // An extra pulse after the last mark is numbered past POSITIONS - 1 as well as short:
         // EXTRA, the lower kind, is reported.
-        const unsigned want = kind == MISSING ? (intervals ? SYNC_LONG : SYNC_COUNT)
-                              : kind == EXTRA ? (intervals && position != 15 ? SYNC_SHORT : SYNC_EXTRA)
+        const unsigned want = kind == MISSING ? SYNC_LONG
+                              : kind == EXTRA ? (position != 15 ? SYNC_SHORT : SYNC_EXTRA)
                                               : SYNC_EXTRA;
         if (fault.kind != want)
           h.fail(what + ": kind " + sync_kind_name(fault.kind) + ", wanted " + sync_kind_name(want));
@@ -200,13 +204,15 @@ PDRUM_TEST(sync_errors) {
           // watch checks every clock), then the same line struck whole with no new QUEUE.
           ++cut;
           if (h.counts().line_done != done_before) h.fail(what + ": LINE_DONE for the cut line");
-          check_restrike(h, watch, line, 4 * REV_CLOCKS, what);
+          // The reset pulse after the fault resynchronizes; the one after it restarts the line
+          // (a mark missing at position 15 faults again at that first one: a revolution more).
+          check_restrike(h, watch, line, 5 * REV_CLOCKS, what);
         } else {
-          // The line ended before the count check found the pulse (an extra pulse late in the
-          // revolution, count checks only); the fault only sets the cause.
+          // The line ended before the fault was found; the fault only sets the cause. Only a
+          // missing reset pulse may: it shows at the next revolution's first pulse, and every
+          // pulse the line was struck from was numbered right.
           ++ended_first;
-          // A missing reset pulse shows only at the next revolution's first pulse.
-          if (intervals && kind != NO_RESET)
+          if (kind != NO_RESET)
             h.fail(what + ": the interval checks found the fault after the line");
           if (h.counts().line_done == done_before) h.fail(what + ": neither cut nor ended");
           h.wait_until([bank](Harness& hh) { return hh.model().bank_role(bank) == BANK_FREE; },
@@ -221,10 +227,10 @@ PDRUM_TEST(sync_errors) {
       }
     }
   }
-  h.note("cut=" + std::to_string(cut) + " line_ended_before_count_check=" +
-         std::to_string(ended_first));
+  h.note("cut=" + std::to_string(cut) + " line_ended_before_fault=" + std::to_string(ended_first));
   // SYNC in ARMED keeps the armed line: line A ends early, B waits armed; a missing pulse
-  // before the reset pulse (COUNT there) delays B by a revolution but B prints whole.
+  // (LONG where it happens) delays B by two revolutions, the resynchronizing one and the one
+  // it counts, but B prints whole.
   {
     const Rig rig = standard_rig();
     h.reset();
@@ -243,11 +249,11 @@ PDRUM_TEST(sync_errors) {
       h.plant().drop_mark(16 * rev + 10);
       const size_t first = h.plant().strikes().size();
       const uint64_t errors = h.counts().sync_err;
-      wait_lines(h, done + 2, 4 * REV_CLOCKS);
+      wait_lines(h, done + 2, 5 * REV_CLOCKS);
       h.clock(2);
       if (h.counts().sync_err != errors + 1) h.fail("ARMED: no single SYNC error");
       if (!(h.get(ADDR_IRQ_CAUSE) & CAUSE_SYNC)) h.fail("ARMED: no SYNC cause");
-      h.expect_eq("ARMED: STATUS.SYNC_FAULT", SYNC_COUNT,
+      h.expect_eq("ARMED: STATUS.SYNC_FAULT", SYNC_LONG,
                   status_field(h.get(ADDR_STATUS), STATUS_SYNC_FAULT_LSB, STATUS_SYNC_FAULT_MASK));
       check_strikes(h, line_b, first, true, "line armed over a SYNC error");
       ++cases;
@@ -362,8 +368,10 @@ PDRUM_TEST(interrupts) {
   // A clear at the edge at which LINE_DONE sets: the set wins.
   h.load_line(1, line, false);
   h.queue(1);
-  h.wait_until([](Harness& hh) { return hh.model().state() == SEQ_PRINT && hh.model().idle(); },
-               4 * REV_CLOCKS);
+  // The line ends in the first PRINT clock with the scheduler idle and short_window low.
+  h.wait_until([](Harness& hh) {
+    return hh.model().state() == SEQ_PRINT && hh.model().idle() && !hh.model().short_window();
+  }, 4 * REV_CLOCKS);
   h.set(ADDR_IRQ_CAUSE, CAUSE_LINE_DONE);
   h.expect_eq("LINE_DONE set at its clear's edge", CAUSE_LINE_DONE,
               h.get(ADDR_IRQ_CAUSE) & CAUSE_LINE_DONE);

@@ -1,6 +1,8 @@
-// The reference model alone against the chapter's own figures: the filter table, the firing
-// pipeline (hammer in E+D .. E+D+T-1), the end of a line (feed X+1 .. X+FEED_TIME) and the
-// stall clock (M+S-1 after motor start). No DUT: a check that the model reads the chapter.
+// The reference model alone against the chapter's own figures: the filter table, START refused
+// without a complete interval pair, the line started at the reset pulse after the one that
+// synchronizes, the firing pipeline (E+D .. E+D+T-1), the line end X = max(X0, E + MIN_INTERVAL)
+// with the feed X+1 .. X+FEED_TIME, and the stall clock M+S-1. No DUT.
+#include <algorithm>
 #include <functional>
 
 #include "drum_harness.h"
@@ -81,10 +83,27 @@ PDRUM_TEST(model_figures) {
     }
   }
 
-  // Pipeline and end of line: POSITIONS 2, N 1, DELAY 5, ON_TIME 3, FEED_TIME 4.
+  // START is refused while MAX_INTERVAL >= 2 * MIN_INTERVAL: the reset values, 360/720; it is
+  // accepted at 360/719.
   {
     ModelBench bench(columns);
-    const uint32_t delay = 5, on_time = 3, feed = 4, stall = 400;
+    expect(failures, !bench.write(ADDR_COMMAND, CMD_START), "START accepted with the reset pair");
+    expect(failures, bench.write(ADDR_MIN_INTERVAL, 360) && bench.write(ADDR_MAX_INTERVAL, 720),
+           "interval writes");
+    expect(failures, !bench.write(ADDR_COMMAND, CMD_START), "START accepted at 360/720");
+    expect(failures, !bench.model.running(), "RUNNING after a refused START");
+    expect(failures, bench.write(ADDR_MAX_INTERVAL, 719), "MAX_INTERVAL write");
+    expect(failures, bench.write(ADDR_COMMAND, CMD_START), "START refused at 360/719");
+    expect(failures, bench.model.running(), "RUNNING not set by START at 360/719");
+  }
+
+  // Pipeline and end of line: POSITIONS 2, N 1, DELAY 5, ON_TIME 3, FEED_TIME 4; intervals of
+  // 12 and 14 clocks checked against MIN_INTERVAL 10 and MAX_INTERVAL 16. The hammer is off
+  // again at X0 = E + 8, two clocks before E + MIN_INTERVAL: the line ends at X = E + 10.
+  {
+    ModelBench bench(columns);
+    const uint32_t delay = 5, on_time = 3, feed = 4, stall = 400, min_interval = 10,
+                   max_interval = 16;
     expect(failures, bench.write(ADDR_POSITIONS, 2), "POSITIONS write");
     expect(failures, bench.write(ADDR_FILTER, 1 | (1u << FILTER_RP_LSB)), "FILTER write");
     expect(failures, bench.write(ADDR_DELAY, delay), "DELAY write");
@@ -92,19 +111,30 @@ PDRUM_TEST(model_figures) {
     expect(failures, bench.write(ADDR_FEED_TIME, feed), "FEED_TIME write");
     expect(failures, bench.write(ADDR_SPINUP_TIME, 2), "SPINUP_TIME write");
     expect(failures, bench.write(ADDR_STALL_TIME, stall), "STALL_TIME write");
+    expect(failures, bench.write(ADDR_MIN_INTERVAL, min_interval), "MIN_INTERVAL write");
+    expect(failures, bench.write(ADDR_MAX_INTERVAL, max_interval), "MAX_INTERVAL write");
     expect(failures, bench.write(addr_entry(0, 0), entry_print(1)), "entry write");
     expect(failures, bench.write(ADDR_COMMAND, cmd_queue(0) | CMD_START), "QUEUE and START");
     uint64_t motor_on = 0, tp1_rise = 0, hammer_on = 0, hammer_off = 0, feed_on = 0,
-             feed_off = 0, stall_clock = 0, motor_off = 0;
+             feed_off = 0, stall_clock = 0, motor_off = 0, last_rise = 0, long_clock = 0;
+    uint64_t first_rp = 0, start_rp = 0;
     bool counting = true;
     int tp_rises = 0;
     bench.hook = [&](uint64_t clock) {
       const PortsOut out = bench.model.outputs();
       if (out.motor && motor_on == 0) motor_on = clock;
+      if (bench.model.rp_sensor().rise && bench.model.state() == SEQ_ARMED) {
+        if (first_rp == 0) first_rp = clock;
+        else if (start_rp == 0) start_rp = clock;
+      }
       if (bench.model.tp_sensor().rise && counting) {
         ++tp_rises;
-        if (bench.model.synced() && bench.model.tp_count() == 1 && tp1_rise == 0) tp1_rise = clock;
+        last_rise = clock;
+        // Position 1 of the revolution the line prints in.
+        if (bench.model.state() == SEQ_PRINT && bench.model.tp_count() == 1 && tp1_rise == 0)
+          tp1_rise = clock;
       }
+      if (bench.model.kind_now() == SYNC_LONG && long_clock == 0) long_clock = clock;
       if (out.hammer && hammer_on == 0) hammer_on = clock;
       if (!out.hammer && hammer_on && hammer_off == 0) hammer_off = clock;
       if (out.feed && feed_on == 0) feed_on = clock;
@@ -135,12 +165,23 @@ PDRUM_TEST(model_figures) {
                std::to_string(tp1_rise + delay));
     expect(failures, hammer_off == hammer_on + on_time,
            "hammer on for " + std::to_string(hammer_off - hammer_on) + " clocks");
-    expect(failures, feed_on == hammer_off + 1,
-           "feed from clock " + std::to_string(feed_on) + ", chapter X+1 = " +
-               std::to_string(hammer_off + 1));
+    // The first reset pulse in ARMED synchronizes (no rev_start); the line starts at the next.
+    expect(failures, first_rp != 0 && start_rp > first_rp && tp1_rise > start_rp,
+           "line not printed in the revolution after the synchronizing reset pulse (reset pulses " +
+               std::to_string(first_rp) + ", " + std::to_string(start_rp) + ", position 1 at " +
+               std::to_string(tp1_rise) + ")");
+    const uint64_t x_clock = std::max<uint64_t>(hammer_off, tp1_rise + min_interval);
+    expect(failures, x_clock == tp1_rise + min_interval, "the bench no longer delays the line end");
+    expect(failures, feed_on == x_clock + 1,
+           "feed from clock " + std::to_string(feed_on) + ", chapter X+1 = max(X0, E + MIN) + 1 = " +
+               std::to_string(x_clock + 1));
     expect(failures, feed_off == feed_on + feed, "feed for " + std::to_string(feed_off - feed_on));
     expect(failures, motor_off == stall_clock + 1, "motor off not the clock after the stall");
-    expect(failures, bench.model.causes() == (CAUSE_LINE_DONE | CAUSE_STALL),
+    // The drum stops after its last pulse: LONG at E1 + MAX_INTERVAL, then the stall.
+    expect(failures, long_clock == last_rise + max_interval,
+           "LONG in clock " + std::to_string(long_clock) + ", chapter E1 + MAX_INTERVAL = " +
+               std::to_string(last_rise + max_interval));
+    expect(failures, bench.model.causes() == (CAUSE_LINE_DONE | CAUSE_STALL | CAUSE_SYNC),
            "causes " + hex(bench.model.causes()));
     expect(failures, tp_rises == 6, "timing pulses counted " + std::to_string(tp_rises));
   }
@@ -151,6 +192,8 @@ PDRUM_TEST(model_figures) {
     const uint32_t stall = 50;
     expect(failures, bench.write(ADDR_STALL_TIME, stall), "STALL_TIME write");
     expect(failures, bench.write(ADDR_SPINUP_TIME, 1000), "SPINUP_TIME write");
+    expect(failures, bench.write(ADDR_MIN_INTERVAL, 30), "MIN_INTERVAL write");
+    expect(failures, bench.write(ADDR_MAX_INTERVAL, 40), "MAX_INTERVAL write");
     uint64_t motor_on = 0, stall_clock = 0;
     bench.hook = [&](uint64_t clock) {
       if (bench.model.outputs().motor && motor_on == 0) motor_on = clock;

@@ -2,6 +2,8 @@
 // (flushed at A+1) and one held through the STOP's ACK clock (accepted at A+2, kept for the
 // next START); around a stall clock K: accepted at K (flushed), requested in K (ERR), accepted
 // at K+2 (kept); QUEUE accepted at a LINE_DONE edge and at an arm edge, order kept.
+#include <algorithm>
+
 #include "drum_support.h"
 
 namespace pdrum_tb {
@@ -136,14 +138,17 @@ PDRUM_TEST(queue_at_edges) {
   const std::vector<uint32_t> second = spread_line(columns, 16, 5, 3);
   start_printing(h, rig, first);
   h.load_line(1, second, true);
-  // The pick of position 1: E + 1 now; X = E + D + T; LINE_DONE edge X + 1.
+  // The pick of position 1: E + 1 now; X = max(E + D + T, E + MIN_INTERVAL) (short_window);
+  // LINE_DONE edge X + 1.
   if (!h.wait_until([](Harness& hh) { return hh.model().tp_event() && hh.model().tp_count() == 2; },
                     REV_CLOCKS)) {
     h.fail("no pick of position 1");
     h.report(failures, notes);
     return;
   }
-  const uint64_t x_clock = h.cycles() - 1 + rig.settings.delay + rig.settings.on_time;
+  const uint64_t x_clock =
+      h.cycles() - 1 +
+      std::max(rig.settings.delay + rig.settings.on_time, rig.settings.min_interval);
   h.set_max_gap(0);
   h.run_to(x_clock);
   h.queue(1);

@@ -18,11 +18,12 @@ constexpr uint64_t LINES_PER_SEED = 300;
 struct RandomRun {
   Settings settings;
   PlantConfig plant;
-  bool intervals = false;
+  bool widest = false;  // MAX_INTERVAL at 2 * MIN_INTERVAL - 1, the widest pair START takes
 };
 
 // Settings and a drum to match, from the stream: interval limits as the chapter works them
-// out (10% speed tolerance, J from the jitter, the bounce and a clock of quantisation).
+// out (10% speed tolerance, J from the jitter, the bounce and a clock of quantisation), in one
+// run of four with MAX_INTERVAL widened to the largest value START accepts.
 RandomRun draw_run(Harness& h, int columns) {
   RandomRun run;
   Settings& s = run.settings;
@@ -45,12 +46,10 @@ RandomRun draw_run(Harness& h, int columns) {
   p.bounce_clocks = static_cast<int>(h.rng() % 2);
   p.spinup_clocks = static_cast<double>(h.rng() % 100);
   p.strike_offset = strike_offset_for(s, period);
-  run.intervals = h.rng() % 4 != 0;
-  if (run.intervals) {
-    const uint32_t jitter = static_cast<uint32_t>(std::ceil(2.0 * p.jitter)) + p.bounce_clocks + 1;
-    s.min_interval = static_cast<uint32_t>(std::floor(period * 0.9)) - jitter;
-    s.max_interval = static_cast<uint32_t>(std::ceil(period * 1.1)) + jitter;
-  }
+  run.widest = h.rng() % 4 == 0;
+  const uint32_t jitter = static_cast<uint32_t>(std::ceil(2.0 * p.jitter)) + p.bounce_clocks + 1;
+  set_interval_pair(s, period, 10, jitter);
+  if (run.widest) s.max_interval = 2 * s.min_interval - 1;
   return run;
 }
 
@@ -154,13 +153,15 @@ PDRUM_TEST(random_lines) {
         ++reconfigs;
       } else if (dice < 30 && m.state() >= SEQ_SPINUP) {
         // A plant fault a few marks ahead. Marks that shift the numbering are given only with
-        // the interval checks on, which cut the line where the fault happens; with the count
-        // checks alone they would misprint a line that ends before the next reset pulse.
+        // the worked limits, which find each one, and two in one interval, before a line
+        // struck from them ends. With the widest pair two faults in one interval can add up
+        // to a legal one (a missing mark next to an early one: 1.65 marks below 2 MIN_INTERVAL
+        // - 1), which the chapter's checks do not claim to find.
         const int64_t mark = static_cast<int64_t>(std::floor(h.plant().angle())) + 2 +
                              static_cast<int64_t>(h.rng() % 4);
         const int64_t rev = static_cast<int64_t>(std::floor(h.plant().angle() / run.settings.positions));
         const unsigned kind = static_cast<unsigned>(h.rng() % 5);
-        if (kind == 4 || !run.intervals) {
+        if (kind == 4 || run.widest) {
           h.plant().drop_reset(rev + 1);
         } else if (kind == 0) {
           h.plant().extra_mark(static_cast<double>(mark) + 0.4 + static_cast<double>(h.rng() % 20) / 100.0);

@@ -1,6 +1,7 @@
 // Host-port tests of pundit_drum: reset words, write and read back of every field, refused
-// accesses at their boundaries with no side effect, and the bus rules (back-to-back block
-// cycles, cycle abort). Read data is also compared with the model in every clock.
+// accesses at their boundaries with no side effect (START without a complete interval pair
+// included), and the bus rules (back-to-back block cycles, cycle abort). Read data is also
+// compared with the model in every clock.
 #include "drum_support.h"
 
 namespace pdrum_tb {
@@ -219,6 +220,79 @@ PDRUM_TEST(refused) {
   wait_lines(h, 1, 60000);
   h.clock(2);
   check_strikes(h, line, first, true, "line after refused writes");
+  h.report(failures, notes);
+}
+
+// START is refused (ERR, no side effect) while MAX_INTERVAL >= 2 * MIN_INTERVAL, compared in
+// the accepting clock: the reset values, 360/720, 1/2 and 134,217,727/268,435,455 (at the top
+// of the field, where 2 * MIN_INTERVAL needs a 29th bit), written in either order; with a line
+// queued and the drum turning nothing moves. Accepted: 360/719 (the queued line then prints),
+// 1/1, 100/1 (MIN_INTERVAL above MAX_INTERVAL) and 134,217,728/268,435,455.
+PDRUM_TEST(start_refused) {
+  constexpr uint64_t SEED_CAPSTAN = 0xCA95715;
+  Rig rig = standard_rig(400, 4, 10, 20, 8);  // 400 clocks a mark: 360/719 fits the drum
+  rig.plant.free_running = true;
+  Harness h(columns, SEED_CAPSTAN, "start_refused", rig.plant);
+  PortLog log;
+  log.attach(h);
+  Settings reset_pair = rig.settings;
+  reset_pair.min_interval = MIN_INTERVAL_RESET;
+  reset_pair.max_interval = MAX_INTERVAL_RESET;
+  h.configure(reset_pair);
+  const std::vector<uint32_t> line = spread_line(columns, 8, 3, 1);
+  h.load_line(0, line, true);
+  h.queue(0);
+  struct Pair {
+    uint32_t min, max;
+    bool accepted;
+  };
+  const Pair pairs[] = {{MIN_INTERVAL_RESET, MAX_INTERVAL_RESET, false},
+                        {360, 720, false},
+                        {1, 2, false},
+                        {0x7FFFFFF, 0xFFFFFFF, false},
+                        {360, 719, true},
+                        {1, 1, true},
+                        {100, 1, true},
+                        {0x8000000, 0xFFFFFFF, true}};
+  // The sensor levels in STATUS follow the turning drum: left out of the snapshots.
+  const uint32_t levels = STATUS_TP_LEVEL | STATUS_RP_LEVEL;
+  bool order = false;
+  int refused = 0, accepted = 0;
+  for (const Pair& pair : pairs) {
+    const std::string what =
+        "MIN_INTERVAL " + std::to_string(pair.min) + " MAX_INTERVAL " + std::to_string(pair.max);
+    // Written one at a time, in either order.
+    order = !order;
+    h.set(order ? ADDR_MIN_INTERVAL : ADDR_MAX_INTERVAL, order ? pair.min : pair.max);
+    h.set(order ? ADDR_MAX_INTERVAL : ADDR_MIN_INTERVAL, order ? pair.max : pair.min);
+    if (!pair.accepted) {
+      std::vector<uint32_t> before = snapshot(h);
+      h.expect_refused(ADDR_COMMAND, CMD_START, what + " START");
+      h.expect_refused(ADDR_COMMAND, CMD_START | cmd_queue(1), what + " START with QUEUE");
+      h.clock(static_cast<int>(2 * 8 * 400));
+      std::vector<uint32_t> after = snapshot(h);
+      before[0] &= ~levels;
+      after[0] &= ~levels;
+      expect_same(h, before, after, "after refused START at " + what);
+      if (h.get(ADDR_STATUS) & STATUS_RUNNING) h.fail(what + ": RUNNING after a refused START");
+      if (!log.motor.empty() || log.hammer_pulses() != 0 || !log.feed.empty())
+        h.fail(what + ": the drum outputs moved after a refused START");
+      ++refused;
+      continue;
+    }
+    h.set(ADDR_COMMAND, CMD_START);
+    if (!(h.get(ADDR_STATUS) & STATUS_RUNNING)) h.fail(what + ": RUNNING 0 after START");
+    if (pair.min == 360) {
+      // The line queued through every refusal prints whole on this drum.
+      const size_t first = h.plant().strikes().size();
+      wait_lines(h, 1, 6 * 8 * 400);
+      h.clock(2);
+      check_strikes(h, line, first, true, what + " queued line");
+    }
+    h.stop();
+    ++accepted;
+  }
+  h.note("refused=" + std::to_string(refused) + " accepted=" + std::to_string(accepted));
   h.report(failures, notes);
 }
 

@@ -1,8 +1,8 @@
-// Line-sequencer tests of pundit_drum: SPINUP_TIME, IDLE_TIME and FEED_TIME exact at the
-// ports, colour from the arm edge to the line's end, feed the clock after the last hammer, a
-// blank line, back-to-back lines with the next loaded while one prints, and the throughput
-// rule: consecutive revolutions when the feed fits before the reset pulse, one lost when it
-// ends one clock too late. Reports the measured lines per revolution.
+// Line-sequencer tests of pundit_drum: SPINUP_TIME, IDLE_TIME and FEED_TIME exact at the ports,
+// colour from the arm edge to the line's end, the line end X = max(X0, E + MIN_INTERVAL) and the
+// feed from X + 1, a blank line, back-to-back lines, and the throughput rule: consecutive
+// revolutions when the feed fits before the reset pulse, one lost when it ends one clock too
+// late (and at the fit of a line end without short_window). Reports lines per revolution.
 #include <cstdio>
 
 #include "drum_support.h"
@@ -24,6 +24,17 @@ uint64_t last_hammer_off(const PortLog& log) {
   for (const auto& pulses : log.hammer)
     for (const Pulse& pulse : pulses) last = std::max(last, pulse.off);
   return last;
+}
+
+// The chapter's line end: X0 the clock the last hammer is 0 again (or the first PRINT clock of
+// a blank line), E the last filtered timing edge before X0 (the sensor edge c + N + 1);
+// X = max(X0, E + MIN_INTERVAL), the first clock from X0 on with short_window low.
+uint64_t line_end(Harness& h, uint64_t x0) {
+  const uint64_t lag = h.model().tp_width() + 1;
+  uint64_t last_edge = 0;
+  for (uint64_t rise : h.plant().tp_rises())
+    if (rise + lag < x0) last_edge = rise + lag;
+  return std::max<uint64_t>(x0, last_edge + h.model().min_interval());
 }
 
 }  // namespace
@@ -48,9 +59,10 @@ PDRUM_TEST(colour_feed) {
   if (log.color.size() != 1 || log.motor.empty() ||
       log.color[0].on != log.motor[0].on + rig.settings.spinup_time + 1)
     h.fail("color_o not on SPINUP_TIME + 1 clocks after motor start");
-  const uint64_t x_clock = last_hammer_off(log);
+  const uint64_t x_clock = line_end(h, last_hammer_off(log));
+  if (x_clock <= last_hammer_off(log)) h.fail("the rig no longer holds the line end past X0");
   if (log.feed.size() != 1 || log.feed[0].on != x_clock + 1)
-    h.fail("feed_o not on the clock after the last hammer");
+    h.fail("feed_o not on at X + 1 = max(X0, E + MIN_INTERVAL) + 1 = " + std::to_string(x_clock + 1));
   if (log.color.empty() || log.color[0].off != x_clock + 1)
     h.fail("color_o not off at the line's end");
   if (!log.color.empty() && log.color[0].on >= log.hammer[0][0].on)
@@ -75,9 +87,13 @@ PDRUM_TEST(colour_feed) {
   } else if (h.plant().rp_rises().size() <= rp_before) {
     h.fail("no reset pulse for the blank line");
   } else {
-    // PRINT from R+2 (R: the reset pulse's filtered edge); feed from R+3.
+    // PRINT from R+2 (R: the reset pulse's filtered edge), so X0 = R+2; the last timing
+    // pulse before it, position 15's, is less than MIN_INTERVAL earlier: the feed waits for
+    // short_window and starts at X + 1 = E + MIN_INTERVAL + 1.
     const uint64_t rp_edge = h.plant().rp_rises().back();
-    const uint64_t want = rp_edge + rig.settings.rp_width + 1 + 3;
+    const uint64_t x0 = rp_edge + rig.settings.rp_width + 1 + 2;
+    const uint64_t want = line_end(h, x0) + 1;
+    if (want <= x0 + 1) h.fail("blank line: the rig no longer holds the line end past R + 2");
     h.expect_eq("blank line feed start", want, log.feed[2].on);
     // Blank line with RED: colour only in ARMED and PRINT, off at the feed.
     h.expect_eq("blank line colour off", log.feed[2].on, log.color[1].off);
@@ -178,15 +194,23 @@ PDRUM_TEST(throughput) {
     h.report(failures, notes);
     return;
   }
-  // X = c + N + 1 + D + T; R = r + N + 1; the next line starts on the next revolution when
+  // X = max(X0, E + MIN_INTERVAL) with E = c + N + 1 and X0 = E + D + T (D + T is below a
+  // mark's period); R = r + N + 1; the next line starts on the next revolution when
   // R >= X + FEED_TIME + 1.
   const uint64_t lead = rp_edge - mark_edge;
-  const uint32_t feed_fit =
+  const uint32_t end_lag =
+      std::max(rig.settings.delay + rig.settings.on_time, rig.settings.min_interval);
+  const uint32_t feed_fit = static_cast<uint32_t>(lead - end_lag - 1);
+  // The feed that fitted while a line ended at X0: with MIN_INTERVAL above D + T it now ends
+  // too late and loses the revolution.
+  const uint32_t feed_fit_at_x0 =
       static_cast<uint32_t>(lead - rig.settings.delay - rig.settings.on_time - 1);
+  if (feed_fit_at_x0 <= feed_fit) h.fail("the rig's MIN_INTERVAL does not delay the line end");
   std::string figures;
-  for (int late = 0; late <= 1; ++late) {
+  for (int run = 0; run <= 2; ++run) {
+    const bool late = run != 0;
     Settings settings = rig.settings;
-    settings.feed_time = feed_fit + static_cast<uint32_t>(late);
+    settings.feed_time = run == 2 ? feed_fit_at_x0 : feed_fit + static_cast<uint32_t>(late);
     h.configure(settings);
     PortLog log;
     log.attach(h);
@@ -218,9 +242,9 @@ PDRUM_TEST(throughput) {
         h.fail(std::string(late ? "late" : "fitting") + " feed: lines " + std::to_string(spacing) +
                " clocks apart, wanted " + std::to_string(want));
     }
-    figures += std::string(figures.empty() ? "" : " ") + (late ? "late_feed" : "fitting_feed") +
-               "=" + std::to_string(settings.feed_time) + " lines_per_rev" +
-               (late ? "_late" : "") + "=" + fixed2(per_rev);
+    const char* name = run == 0 ? "fitting_feed" : run == 1 ? "late_feed" : "fit_at_x0_feed";
+    figures += std::string(figures.empty() ? "" : " ") + name + "=" +
+               std::to_string(settings.feed_time) + " lines_per_rev=" + fixed2(per_rev);
     h.stop();
   }
   h.note(figures);

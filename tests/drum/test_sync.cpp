@@ -2,8 +2,9 @@
 // does (nominal interval 64 clocks, 10% speed tolerance, 4 clocks of edge jitter: MIN_INTERVAL
 // 53, MAX_INTERVAL 75): extra, early, late and missing timing marks, an early and a missing
 // reset pulse, each at the start, the middle and the end of a line and in every state; the
-// cut-off line struck again whole; the interval limits at their boundaries; the gap check
-// against the stall; QUEUE at a STOP's and a stall's flush edge and at arm, release and cut.
+// cut-off line struck again whole from the reset pulse after the one that resynchronizes; the
+// interval limits at their boundaries; the gap check against the stall; a re-strike cut again.
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 
@@ -20,19 +21,18 @@ constexpr uint32_t I0 = 64, JITTER_CLOCKS = 4;
 const uint32_t MIN_AT_SPEED = static_cast<uint32_t>(std::floor(I0 * 0.9)) - JITTER_CLOCKS;
 const uint32_t MAX_AT_SPEED = static_cast<uint32_t>(std::ceil(I0 * 1.1)) + JITTER_CLOCKS;
 
-Rig sync_rig(bool intervals, uint32_t on_time = 60, uint32_t delay = 40) {
+Rig sync_rig(uint32_t on_time = 60, uint32_t delay = 40) {
   // DELAY 40 with ON_TIME 60: a fault soon after a pick finds its timers in their DELAY, one
   // later finds the hammers on. Timing pulses 0.2 marks long (12 clocks) leave room for an
   // extra pulse of 0.2 marks between two marks without merging under the filter (8 clocks).
+  // START needs the interval pair, so every run has the interval checks on.
   Rig rig = standard_rig(PERIOD, 8, delay, on_time);
   rig.settings.max_simul = 31;
   rig.plant.jitter = 1.0;
   rig.plant.tp_high = 0.2;
   rig.plant.extra_high = 0.2;
-  if (intervals) {
-    rig.settings.min_interval = MIN_AT_SPEED;
-    rig.settings.max_interval = MAX_AT_SPEED;
-  }
+  rig.settings.min_interval = MIN_AT_SPEED;
+  rig.settings.max_interval = MAX_AT_SPEED;
   return rig;
 }
 
@@ -128,7 +128,6 @@ int last_position(int columns, Shape shape) {
 
 struct KindCase {
   const char* name;
-  bool intervals;
   Shape shape;
   Inject inject;
   int mark;  // relative to the shape's last position for END and END15
@@ -190,37 +189,39 @@ PDRUM_TEST(sync_kinds) {
   edges.attach(h);
   const bool several = columns >= 2;
   std::vector<KindCase> cases = {
-      {"extra first half, start", true, Shape::START, Inject::EXTRA_AT, 3, 0.35, SYNC_SHORT, SyncFault::START},
-      {"extra second half, start", true, Shape::START, Inject::EXTRA_AT, 3, 0.6, SYNC_SHORT, SyncFault::START},
-      {"early, start", true, Shape::START, Inject::EARLY, 4, 0, SYNC_SHORT, SyncFault::START},
-      {"late, start", true, Shape::START, Inject::LATE, 4, 0, SYNC_LONG, SyncFault::START},
-      {"missing, start", true, Shape::START, Inject::MISSING, 4, 0, SYNC_LONG, SyncFault::START},
-      {"extra first half, end", true, Shape::END, Inject::EXTRA_AT, 0, 0.4, SYNC_SHORT, SyncFault::END},
-      {"extra second half, end", true, Shape::END, Inject::EXTRA_AT, 0, 0.6, SYNC_SHORT, SyncFault::END},
-      {"early, end", true, Shape::END, Inject::EARLY, 1, 0, SYNC_SHORT, SyncFault::END},
-      {"late, end", true, Shape::END, Inject::LATE, 1, 0, SYNC_LONG, SyncFault::END},
-      {"missing, end", true, Shape::END, Inject::MISSING, 1, 0, SYNC_LONG, SyncFault::END},
-      {"early reset pulse, end", false, Shape::END, Inject::EARLY_RP, 0, 0.5, SYNC_COUNT, SyncFault::END},
-      {"missing reset pulse, end", false, Shape::END15, Inject::NO_RESET, 0, 0, SYNC_EXTRA, SyncFault::END},
+      {"extra first half, start", Shape::START, Inject::EXTRA_AT, 3, 0.35, SYNC_SHORT, SyncFault::START},
+      {"extra second half, start", Shape::START, Inject::EXTRA_AT, 3, 0.6, SYNC_SHORT, SyncFault::START},
+      {"early, start", Shape::START, Inject::EARLY, 4, 0, SYNC_SHORT, SyncFault::START},
+      {"late, start", Shape::START, Inject::LATE, 4, 0, SYNC_LONG, SyncFault::START},
+      {"missing, start", Shape::START, Inject::MISSING, 4, 0, SYNC_LONG, SyncFault::START},
+      {"extra first half, end", Shape::END, Inject::EXTRA_AT, 0, 0.4, SYNC_SHORT, SyncFault::END},
+      {"extra second half, end", Shape::END, Inject::EXTRA_AT, 0, 0.6, SYNC_SHORT, SyncFault::END},
+      {"early, end", Shape::END, Inject::EARLY, 1, 0, SYNC_SHORT, SyncFault::END},
+      {"late, end", Shape::END, Inject::LATE, 1, 0, SYNC_LONG, SyncFault::END},
+      {"missing, end", Shape::END, Inject::MISSING, 1, 0, SYNC_LONG, SyncFault::END},
+      {"early reset pulse, end", Shape::END, Inject::EARLY_RP, 0, 0.5, SYNC_COUNT, SyncFault::END},
+      {"missing reset pulse, end", Shape::END15, Inject::NO_RESET, 0, 0, SYNC_EXTRA, SyncFault::END},
   };
   if (several) {
     const std::vector<KindCase> middle = {
-        {"extra first half, middle", true, Shape::MIDDLE, Inject::EXTRA_AT, 7, 0.35, SYNC_SHORT, SyncFault::MIDDLE},
-        {"extra second half, middle", true, Shape::MIDDLE, Inject::EXTRA_AT, 7, 0.6, SYNC_SHORT, SyncFault::MIDDLE},
-        {"extra passing its own check, middle", true, Shape::MIDDLE, Inject::EXTRA_AT, 7, 0.65, SYNC_SHORT, SyncFault::MIDDLE, 40},
-        {"early, middle", true, Shape::MIDDLE, Inject::EARLY, 7, 0, SYNC_SHORT, SyncFault::MIDDLE},
-        {"late, middle", true, Shape::MIDDLE, Inject::LATE, 7, 0, SYNC_LONG, SyncFault::MIDDLE},
-        {"missing, middle", true, Shape::MIDDLE, Inject::MISSING, 7, 0, SYNC_LONG, SyncFault::MIDDLE},
-        {"early reset pulse, middle", false, Shape::MIDDLE, Inject::EARLY_RP, 7, 0.5, SYNC_COUNT, SyncFault::MIDDLE},
-        {"missing mark, count, middle", false, Shape::SPAN, Inject::MISSING, 5, 0, SYNC_COUNT, SyncFault::MIDDLE},
-        {"missing reset pulse, middle", false, Shape::SPAN, Inject::NO_RESET, 0, 0, SYNC_EXTRA, SyncFault::MIDDLE},
+        {"extra first half, middle", Shape::MIDDLE, Inject::EXTRA_AT, 7, 0.35, SYNC_SHORT, SyncFault::MIDDLE},
+        {"extra second half, middle", Shape::MIDDLE, Inject::EXTRA_AT, 7, 0.6, SYNC_SHORT, SyncFault::MIDDLE},
+        {"extra passing its own check, middle", Shape::MIDDLE, Inject::EXTRA_AT, 7, 0.65, SYNC_SHORT, SyncFault::MIDDLE, 40},
+        {"early, middle", Shape::MIDDLE, Inject::EARLY, 7, 0, SYNC_SHORT, SyncFault::MIDDLE},
+        {"late, middle", Shape::MIDDLE, Inject::LATE, 7, 0, SYNC_LONG, SyncFault::MIDDLE},
+        {"missing, middle", Shape::MIDDLE, Inject::MISSING, 7, 0, SYNC_LONG, SyncFault::MIDDLE},
+        {"early reset pulse, middle", Shape::MIDDLE, Inject::EARLY_RP, 7, 0.5, SYNC_COUNT, SyncFault::MIDDLE},
+        // A missing mark can no longer wait for the count (LONG comes first): LONG in the
+        // middle of a line of two revolutions.
+        {"missing mark, two revolutions, middle", Shape::SPAN, Inject::MISSING, 5, 0, SYNC_LONG, SyncFault::MIDDLE},
+        {"missing reset pulse, middle", Shape::SPAN, Inject::NO_RESET, 0, 0, SYNC_EXTRA, SyncFault::MIDDLE},
     };
     cases.insert(cases.end(), middle.begin(), middle.end());
   }
   std::string figures;
   int passed_cases = 0;
   for (const KindCase& c : cases) {
-    Rig rig = sync_rig(c.intervals);
+    Rig rig = sync_rig();
     if (c.min_override > 0) rig.settings.min_interval = static_cast<uint32_t>(c.min_override);
     if (c.shape == Shape::SPAN)
       rig.settings.max_simul = static_cast<uint32_t>(std::max(1, (columns + 1) / 2));
@@ -257,7 +258,7 @@ PDRUM_TEST(sync_kinds) {
     h.expect_eq(what + ": STATUS.SYNC_FAULT", c.want_kind,
                 status_field(status, STATUS_SYNC_FAULT_LSB, STATUS_SYNC_FAULT_MASK));
     if (!(h.get(ADDR_IRQ_CAUSE) & CAUSE_SYNC)) h.fail(what + ": no SYNC cause");
-    if (check_restrike(h, watch, line, 4 * REV_CLOCKS, what)) ++passed_cases;
+    if (check_restrike(h, watch, line, 5 * REV_CLOCKS, what)) ++passed_cases;
     if (watch.faults.size() != faults_before + 1)
       h.fail(what + ": " + std::to_string(watch.faults.size() - faults_before) +
              " faults, wanted one per loss of synchronization");
@@ -274,7 +275,8 @@ PDRUM_TEST(sync_kinds) {
 
 // A fault outside PRINT only sets SYNC and STATUS.SYNC_FAULT: SPINUP (count checks only; an
 // early or late mark is not checked), READY with nothing queued, ARMED (the armed line starts
-// at the reset pulse that resynchronizes, whole) and FEED (the feed runs to its end).
+// whole at the reset pulse after the one that resynchronizes) and FEED (the feed runs to its
+// end).
 PDRUM_TEST(sync_states) {
   Harness h(columns, SEED_JOURNAL ^ SEED_GASKET, "sync_states");
   SyncWatch watch;
@@ -288,30 +290,29 @@ PDRUM_TEST(sync_states) {
   struct StateCase {
     unsigned state;
     Inject inject;
-    bool intervals;
     unsigned want_kind;  // SYNC_NONE: no fault at all
   };
   const StateCase cases[] = {
-      {SEQ_SPINUP, Inject::MISSING, false, SYNC_COUNT},
-      {SEQ_SPINUP, Inject::NO_RESET, false, SYNC_EXTRA},
-      {SEQ_SPINUP, Inject::EARLY, true, SYNC_NONE},
-      {SEQ_SPINUP, Inject::LATE, true, SYNC_NONE},
-      {SEQ_READY, Inject::EARLY_RP, false, SYNC_COUNT},
-      {SEQ_READY, Inject::NO_RESET, false, SYNC_EXTRA},
-      {SEQ_READY, Inject::EXTRA_AT, true, SYNC_SHORT},
-      {SEQ_READY, Inject::MISSING, true, SYNC_LONG},
-      {SEQ_ARMED, Inject::EARLY_RP, false, SYNC_COUNT},
-      {SEQ_ARMED, Inject::NO_RESET, false, SYNC_EXTRA},
-      {SEQ_ARMED, Inject::EARLY, true, SYNC_SHORT},
-      {SEQ_ARMED, Inject::LATE, true, SYNC_LONG},
-      {SEQ_FEED, Inject::EARLY_RP, false, SYNC_COUNT},
-      {SEQ_FEED, Inject::NO_RESET, false, SYNC_EXTRA},
-      {SEQ_FEED, Inject::EARLY, true, SYNC_SHORT},
-      {SEQ_FEED, Inject::MISSING, true, SYNC_LONG},
+      {SEQ_SPINUP, Inject::MISSING, SYNC_COUNT},
+      {SEQ_SPINUP, Inject::NO_RESET, SYNC_EXTRA},
+      {SEQ_SPINUP, Inject::EARLY, SYNC_NONE},
+      {SEQ_SPINUP, Inject::LATE, SYNC_NONE},
+      {SEQ_READY, Inject::EARLY_RP, SYNC_COUNT},
+      {SEQ_READY, Inject::NO_RESET, SYNC_EXTRA},
+      {SEQ_READY, Inject::EXTRA_AT, SYNC_SHORT},
+      {SEQ_READY, Inject::MISSING, SYNC_LONG},
+      {SEQ_ARMED, Inject::EARLY_RP, SYNC_COUNT},
+      {SEQ_ARMED, Inject::NO_RESET, SYNC_EXTRA},
+      {SEQ_ARMED, Inject::EARLY, SYNC_SHORT},
+      {SEQ_ARMED, Inject::LATE, SYNC_LONG},
+      {SEQ_FEED, Inject::EARLY_RP, SYNC_COUNT},
+      {SEQ_FEED, Inject::NO_RESET, SYNC_EXTRA},
+      {SEQ_FEED, Inject::EARLY, SYNC_SHORT},
+      {SEQ_FEED, Inject::MISSING, SYNC_LONG},
   };
   int done_cases = 0;
   for (const StateCase& c : cases) {
-    Rig rig = sync_rig(c.intervals, 20);
+    Rig rig = sync_rig(20);
     const std::string what = std::string("state ") + std::to_string(c.state) + " " +
                              inject_name(c.inject);
     if (c.state == SEQ_SPINUP) rig.settings.spinup_time = 3500;
@@ -392,9 +393,10 @@ PDRUM_TEST(sync_states) {
         h.fail(what + ": the feed did not run FEED_TIME clocks to its end");
     }
     if (c.state == SEQ_ARMED) {
-      // Line B stays armed and prints whole from the reset pulse that resynchronizes.
+      // Line B stays armed and prints whole from the reset pulse after the one that
+      // resynchronizes.
       const uint64_t done = h.counts().line_done;
-      wait_lines(h, done + 1, 4 * REV_CLOCKS);
+      wait_lines(h, done + 1, 5 * REV_CLOCKS);
       h.clock(2);
       if (!starts.empty()) check_strikes(h, line_b, starts.back(), true, what + ": line B");
     } else {
@@ -455,10 +457,11 @@ PDRUM_TEST(sync_intervals) {
     if (watch.faults.size() != before) h.fail("limits at the interval: a SYNC fault");
     if (at_min == min_hits || at_max == max_hits) h.fail("no interval checked at the limits");
   }
-  // One clock inside: SHORT at a timing edge, LONG MAX_INTERVAL after one.
+  // One clock inside: SHORT at a timing edge, LONG MAX_INTERVAL after one (the other limit at
+  // the worked value, so that START takes the pair).
   for (int variant = 0; variant < 2; ++variant) {
     const size_t before = watch.faults.size();
-    run_line(variant == 0 ? 65 : 1, variant == 0 ? MAX_INTERVAL_RESET : 63, exact);
+    run_line(variant == 0 ? 65 : MIN_AT_SPEED, variant == 0 ? MAX_AT_SPEED : 63, exact);
     const std::string what = variant == 0 ? "MIN_INTERVAL 65" : "MAX_INTERVAL 63";
     if (!h.wait_until([&](Harness&) { return watch.faults.size() > before; }, 4 * REV_CLOCKS)) {
       h.fail(what + ": no fault");
@@ -497,7 +500,7 @@ PDRUM_TEST(sync_intervals) {
   // Two kinds in one clock: an extra pulse after the last mark, before the reset pulse, is
   // numbered past POSITIONS - 1 (EXTRA) and comes too soon (SHORT): EXTRA is reported.
   {
-    Rig rig = sync_rig(true, 20);
+    Rig rig = sync_rig(20);
     const size_t before = watch.faults.size();
     two_kinds = 0;
     run_line(MIN_AT_SPEED, MAX_AT_SPEED, rig);
@@ -514,7 +517,7 @@ PDRUM_TEST(sync_intervals) {
     Rig rig = exact;
     rig.settings.stall_time = 20000;
     const size_t before = watch.faults.size();
-    run_line(1, MAX_INTERVAL_RESET, rig);
+    run_line(MIN_AT_SPEED, MAX_AT_SPEED, rig);
     const int64_t rev = static_cast<int64_t>(std::floor(h.plant().angle() / 16.0));
     for (int64_t r = rev + 1; r < rev + 6; ++r) h.plant().drop_reset(r);
     h.clock(static_cast<int>(3 * REV_CLOCKS));
@@ -531,7 +534,8 @@ PDRUM_TEST(sync_intervals) {
 
 // The gap check against the stall on a drum that stops after a timing pulse, G being
 // MAX_INTERVAL and S STALL_TIME: G < S gives SYNC (LONG, the line cut) then STALL S - G
-// clocks later; G = S and G > S give STALL alone.
+// clocks later; G = S and G > S give STALL alone. START takes G only below 2 * MIN_INTERVAL
+// (106), so those two run at S = 100 (G 100 and 105).
 PDRUM_TEST(gap_vs_stall) {
   Harness h(columns, SEED_HOPPER ^ SEED_EMBER, "gap_vs_stall");
   SyncWatch watch;
@@ -540,10 +544,14 @@ PDRUM_TEST(gap_vs_stall) {
   h.add_cycle_hook([&stall_clock](Harness& hh) {
     if (hh.model().stall_now()) stall_clock = hh.cycles();
   });
-  const uint32_t stall = 600;
+  struct GapCase {
+    uint32_t gap, stall;
+  };
+  const GapCase gap_cases[] = {{MAX_AT_SPEED, 600}, {100, 100}, {105, 100}};
   std::string figures;
-  for (uint32_t gap : {MAX_AT_SPEED, stall, stall + 100}) {
-    Rig rig = sync_rig(true, 20);
+  for (const GapCase& gap_case : gap_cases) {
+    const uint32_t gap = gap_case.gap, stall = gap_case.stall;
+    Rig rig = sync_rig(20);
     rig.settings.stall_time = stall;
     rig.settings.max_interval = gap;
     h.reset();
@@ -598,7 +606,9 @@ PDRUM_TEST(restrike) {
   h.add_cycle_hook([&starts](Harness& hh) {
     if (hh.model().last_events().line_start) starts.push_back(hh.plant().strikes().size());
   });
-  Rig rig = sync_rig(true, 20, 23);  // X = E + 43: a forced pulse at X - 1 fits before the next mark
+  // X = max(E + D + T, E + MIN_INTERVAL) = E + 53: a forced pulse at X - 1 fits before the next
+  // mark.
+  Rig rig = sync_rig(20, 23);
   h.plant().reconfigure(rig.plant);
   h.configure(rig.settings);
   h.set(ADDR_IRQ_EN, CAUSE_MASK);
@@ -618,11 +628,31 @@ PDRUM_TEST(restrike) {
       h.fail("cut " + std::to_string(attempt) + ": not a cut");
     h.wait_state(SEQ_ARMED, 8);
   }
-  check_restrike(h, watch, line, 4 * REV_CLOCKS, "cut twice");
+  check_restrike(h, watch, line, 5 * REV_CLOCKS, "cut twice");
+  // LINE_REVS counts the re-strike alone: 1 at its start, plus 1 for the next reset pulse if
+  // it comes while the line still prints. Its last strike is at position 15 (E); the line ends
+  // at X = E + max(D + T, MIN_INTERVAL), which the reset pulse 0.7 marks later precedes.
+  uint32_t want_revs = 1;
+  const SyncFault* last_cut = nullptr;
+  for (const SyncFault& fault : watch.faults)
+    if (fault.cut) last_cut = &fault;
+  if (last_cut != nullptr) {
+    const auto& strikes = h.plant().strikes();
+    uint64_t last_edge = 0;
+    for (size_t i = last_cut->strike_first; i < strikes.size(); ++i)
+      last_edge = std::max<uint64_t>(last_edge, strikes[i].on_clock - rig.settings.delay);
+    const uint64_t x_clock =
+        last_edge + std::max(rig.settings.delay + rig.settings.on_time, rig.settings.min_interval);
+    for (uint64_t rise : h.plant().rp_rises()) {
+      const uint64_t rp_edge = rise + rig.settings.rp_width + 1;
+      if (rp_edge > last_edge && rp_edge + 1 <= x_clock) want_revs = 2;
+    }
+  }
   const uint32_t revs = status_field(h.get(ADDR_STATUS), STATUS_LINE_REVS_LSB, STATUS_LINE_REVS_MASK);
-  h.expect_eq("LINE_REVS of the re-strike", 1, revs);
-  // At idle: an early pulse forced so that sync_err is high in clock X, the clock the last
-  // hammer is 0 again; a QUEUE of bank 1 accepted at F+2.
+  h.expect_eq("LINE_REVS of the re-strike", want_revs, revs);
+  h.note("restrike_line_revs=" + std::to_string(revs));
+  // At idle: an early pulse forced so that sync_err is high in clock X, the first clock with the
+  // last hammer 0 again and short_window low; a QUEUE of bank 1 accepted at F+2.
   const std::vector<uint32_t> line_end = shape_line(columns, Shape::END);
   const std::vector<uint32_t> line_next = spread_line(columns, 16, 7, 4);
   h.load_line(0, line_end, false);
@@ -633,9 +663,10 @@ PDRUM_TEST(restrike) {
       h.wait_until([last](Harness& hh) {
         return hh.model().tp_event() && hh.model().tp_count() == static_cast<uint32_t>(last + 1);
       }, REV_CLOCKS)) {
-    // This clock is E+1 of the last position's pulse: X = E + D + T.
+    // This clock is E+1 of the last position's pulse: X = max(E + D + T, E + MIN_INTERVAL).
     const uint64_t edge = h.cycles() - 1;
-    const uint64_t x_clock = edge + rig.settings.delay + rig.settings.on_time;
+    const uint64_t x_clock =
+        edge + std::max(rig.settings.delay + rig.settings.on_time, rig.settings.min_interval);
     const uint64_t fault = x_clock - 1;
     h.plant().force_tp(fault - rig.settings.tp_width - 1, rig.settings.tp_width + 4, true);
     const size_t before = watch.faults.size();
@@ -651,7 +682,7 @@ PDRUM_TEST(restrike) {
       h.expect_eq("fault at idle: F", fault, cut.fault);
       if (cut.phase != SyncFault::AT_IDLE || !cut.cut) h.fail("fault at idle: not a cut at idle");
     }
-    check_restrike(h, watch, line_end, 4 * REV_CLOCKS, "cut at idle");
+    check_restrike(h, watch, line_end, 5 * REV_CLOCKS, "cut at idle");
     // Then bank 1, in the order queued.
     const uint64_t done = h.counts().line_done;
     wait_lines(h, done + 1, 4 * REV_CLOCKS);

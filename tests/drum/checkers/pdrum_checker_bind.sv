@@ -20,12 +20,15 @@ bind pundit_drum pdrum_port_checker #(
 );
 
 bind pundit_drum pdrum_unit_checker u_unit_checker (
-    .clk_i(clk_i),
-    .rst_i(rst_i),
-    .track(track_bus),
-    .seq  (seq_bus),
-    .bank (bank_bus),
-    .line (line_bus)
+    .clk_i    (clk_i),
+    .rst_i    (rst_i),
+    .cfg      (cfg_bus),
+    .tp_sensor(tp_bus),
+    .rp_sensor(rp_bus),
+    .track    (track_bus),
+    .seq      (seq_bus),
+    .bank     (bank_bus),
+    .line     (line_bus)
 );
 
 bind pundit_drum pdrum_cover_points #(

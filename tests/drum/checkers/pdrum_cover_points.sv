@@ -1,6 +1,7 @@
 // pdrum_cover_points: the cover points of the drum chapter's test plan, one labelled cover
 // property per row, bound into pundit_drum in test builds. Shadows of the scheduler's columns
-// to print and pulse timers, and of the tracker's gap counter, classify the faults.
+// to print and pulse timers, and of the tracker's gap counter, classify the faults; the reset
+// pulse's own filtered edge, not rev_start, marks a reset pulse (one that synchronizes has none).
 module pdrum_cover_points #(
     parameter int COLUMNS = pdrum_pkg::COLUMNS_DEFAULT
 ) (
@@ -41,6 +42,7 @@ module pdrum_cover_points #(
   logic              queue_req;
   logic              stop_accept;
   logic              start_accept;
+  logic              start_loose;
   logic              cause_write;
   logic              out_of_range;
 
@@ -62,6 +64,9 @@ module pdrum_cover_points #(
   assign queue_req = host.req && host.we && to_command && cmd_queue;
   assign stop_accept = host.req && !host.refuse && host.we && to_command && cmd_stop && cfg.run;
   assign start_accept = host.req && !host.refuse && host.we && to_command && cmd_start;
+  // A START that only the interval pair refuses: MAX_INTERVAL >= 2 * MIN_INTERVAL.
+  assign start_loose = host.req && host.refuse && host.we && to_command && cmd_start && !cmd_stop
+      && {1'b0, cfg.max_interval} >= {cfg.min_interval, 1'b0};
   assign cause_write = host.req && !host.refuse && host.we && addr == ADDR_IRQ_CAUSE;
 
   always_comb begin
@@ -239,8 +244,18 @@ module pdrum_cover_points #(
   logic             sync_q;
   logic             sync_q2;
   logic             irq_q;
+  logic             rp_q;
+  logic             window_hold;
+  logic             hold_q;
+  logic             fresh_sync;
+  logic             seen_q;
+  logic             at_speed_q;
+  logic             closed_q;
+  logic             began_checked;
 
-  assign from_feed = seq.state == SEQ_READY && state_q == SEQ_FEED;
+  assign from_feed   = seq.state == SEQ_READY && state_q == SEQ_FEED;
+  // PRINT with the scheduler idle, the line held only by short_window.
+  assign window_hold = seq.state == SEQ_PRINT && seq.idle && track.short_window && !track.sync_err;
 
   always_ff @(posedge clk_i) begin
     state_q    <= seq_state_e'(seq.state);
@@ -257,6 +272,11 @@ module pdrum_cover_points #(
     sync_q     <= track.sync_err;
     sync_q2    <= sync_q;
     irq_q      <= irq_o;
+    rp_q       <= rp;
+    hold_q     <= window_hold;
+    seen_q     <= seen;
+    at_speed_q <= track.at_speed;
+    closed_q   <= track.synced && track.tp_count == cfg.positions;
     if (rst_i) begin
       long_in_gap     <= 1'b0;
       restrike        <= 1'b0;
@@ -282,6 +302,20 @@ module pdrum_cover_points #(
       end else if (track.rev_start && revs_since_done != 2'd3) begin
         revs_since_done <= revs_since_done + 1'b1;
       end
+    end
+    // The revolution begun at the last reset pulse the tracker took: at speed, pulse seen.
+    if (rst_i || !track.motor_on) begin
+      began_checked <= 1'b0;
+    end else if (rp_q && track.synced) begin
+      began_checked <= at_speed_q && seen_q;
+    end
+    // Synchronized by the last reset pulse, with no rev_start since.
+    if (rst_i || !track.synced) begin
+      fresh_sync <= 1'b0;
+    end else if (!synced_q) begin
+      fresh_sync <= 1'b1;
+    end else if (track.rev_start) begin
+      fresh_sync <= 1'b0;
     end
   end
 
@@ -527,10 +561,24 @@ module pdrum_cover_points #(
   cover property (@(posedge clk_i) disable iff (rst_i) seq.line_start && revs_now == 2'd2);
 
   c_rp_with_tp :
-  cover property (@(posedge clk_i) disable iff (rst_i) track.rev_start && track.tp_event);
+  cover property (@(posedge clk_i) disable iff (rst_i) track.tp_event && track.tp_pos == '0 && rp_q);
 
   c_rp_before_tp :
-  cover property (@(posedge clk_i) disable iff (rst_i) track.tp_event && track.tp_pos == '0 && !track.rev_start);
+  cover property (@(posedge clk_i) disable iff (rst_i) track.tp_event && track.tp_pos == '0 && !rp_q);
+
+  // The rules that keep a wrongly numbered pulse from ending a line.
+
+  c_line_end_delayed :
+  cover property (@(posedge clk_i) disable iff (rst_i) seq.line_done && hold_q);
+
+  c_sync_then_rev_start :
+  cover property (@(posedge clk_i) disable iff (rst_i) track.rev_start && fresh_sync);
+
+  c_unchecked_rev_waits :
+  cover property (@(posedge clk_i) disable iff (rst_i) rp_q && closed_q && track.synced && !began_checked && seq.state == SEQ_ARMED);
+
+  c_sync_in_armed :
+  cover property (@(posedge clk_i) disable iff (rst_i) track.synced && !synced_q && seq.state == SEQ_ARMED);
 
   // QUEUE at the flush edges and at the line edges.
 
@@ -612,4 +660,7 @@ module pdrum_cover_points #(
 
   c_err_out_of_range :
   cover property (@(posedge clk_i) disable iff (rst_i) host.req && host.refuse && host.we && out_of_range);
+
+  c_err_start_intervals :
+  cover property (@(posedge clk_i) disable iff (rst_i) start_loose);
 endmodule
