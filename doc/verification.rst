@@ -133,7 +133,9 @@ response within eight clocks.
    * - ``every_branch_condition``
      - each condition taken and not taken, its flags from the instruction just before
        (forwarded) and from one NOP earlier; KEY and NKEY before and after a key held at
-       position 0 is accepted; the KEY operation and the KEY condition after it
+       position 0 is accepted; the KEY operation and the KEY condition after it. The runs
+       after the key are CONTINUEs from the last halt (a branch back to 0 at the halted PC),
+       as a START would drop the key
    * - ``dependent_chain_one_per_clock``
      - 27 instructions, the final HALT included; each of the 25 between the first and the
        HALT uses the one before it: its register, or, after CMP, TST and CLR, its flags
@@ -183,9 +185,10 @@ response within eight clocks.
        the program word are unchanged. Running a one-word loop: program-store read and
        write, a read of a word the loop never fetches (it holds a TRAP), register-file
        write and the refused addresses with the same words are refused, a register-file
-       read is acknowledged; the sequencer still runs with PC 0, no cause and
-       KEY_OVERRUN, the key and IRQ_EN kept, and the loop counter keeps advancing. After
-       STOP: the whole CSR typed in, registers, program words and the TRAP word unchanged
+       read is acknowledged; the sequencer still runs with PC 0, no cause, KEY_AVAIL
+       cleared by START and KEY_OVERRUN, the key's code and IRQ_EN kept, and the loop
+       counter keeps advancing. After STOP: the whole CSR typed in, registers, program
+       words and the TRAP word unchanged
    * - ``csr_fields_w1c_irq``
      - reset value, flags, W1C with and without sel[2], IRQ_EN and irq_o one clock after
        the accepting edge, START with a W1C, STOPPED
@@ -339,7 +342,9 @@ Expected displays come from ``tests/model/calc_model.h``, written from the calcu
 chapter: ACC, B, OP and the mode, one ``key()`` per accepted key, which returns the four
 display codes and whether that key halts with DIV_ZERO. It is width-independent. Keys accepted while
 the program is halted are never given to the model: START discards them, as the chapter
-says, and the directed sequence ``keys_while_halted`` checks that they change nothing. Where
+says, and the directed sequence ``keys_while_halted`` checks that they change nothing. The
+discard is at START's accepting edge: a key accepted at that edge or later is given to the
+model (``calc_start_key_*``, below). Where
 the chapter leaves room, the model reads it so: B is never negative while typing (FIRST and SECOND are only entered with B = 0 or a digit).
 
 ::
@@ -360,13 +365,21 @@ checker ``tests/checkers/pcalc_key_take_checker.sv`` (``pcalc_key_take_bind.sv``
 top-level build) follows each raised key (``key_valid_o`` with ``key_code_o``) to the KEY
 instruction that takes it. A KEY instruction is in X in the clock after ``issue_if``
 issues OP = KEY; a raised key is *pending* from its strobe's clock until a KEY instruction
-is in X, and reset drops it. In every top-level test:
+is in X or START's accepting clock (``key_if.discard``) ends, and reset drops it. A key
+accepted at START's accepting edge has its strobe in the clock after that edge, so it is
+pending after the discard. In every top-level test:
 
 =================================== ================================================================
 assertion                           meaning
 =================================== ================================================================
 a_take_is_key_instruction           ``key_if.take`` is high exactly in the clocks in which X holds
                                     a KEY instruction
+a_discard_is_start                  ``key_if.discard`` is high exactly in the clocks in which a
+                                    START reaches the sequencer (``ctrl_if.start``)
+a_start_drops_unread_key            after START's accepting edge KEY_AVAIL is set exactly when a
+                                    key was accepted at that edge
+a_start_runs_from_edge              RUNNING is high in the clock after START's accepting edge,
+                                    so a key accepted there is raised while the program runs
 a_key_register_holds_raised_key     KEY_AVAIL equals "a key is pending": a KEY instruction that
                                     finds a key takes one the keypad raised and no earlier KEY
                                     took, one that meets a pending key takes it, and a second KEY
@@ -375,7 +388,7 @@ a_key_register_holds_raised_key     KEY_AVAIL equals "a key is pending": a KEY i
 a_key_register_code                 the key register's code is the pending key's
 =================================== ================================================================
 
-The calculator tests arm four more for as long as ``calc.hex`` is loaded (the DPI-C function
+The calculator tests arm three more for as long as ``calc.hex`` is loaded (the DPI-C function
 ``pcalc_calc_key_rules_armed``, ``tests/top/calc_probes.cpp``):
 
 =================================== ================================================================
@@ -386,10 +399,9 @@ a_calc_no_key_lost                  a key raised while the program runs is taken
 a_calc_key_taken_in_time            it is taken within 61 x 16 = 976 clocks (the chapter's
                                     shortest time between two accepted keys, 61 ticks at the
                                     smallest SCAN_DIV), unless the sequencer halts first
-a_calc_start_discards               the first instruction issued after START is a KEY (the
-                                    program's ``start``, which takes and drops the key accepted
-                                    while halted, if any)
-a_calc_key_instruction_finds_key    every other KEY instruction takes a pending key
+a_calc_key_instruction_finds_key    every KEY instruction takes a pending key (the program's
+                                    first instruction after START is no longer a KEY that drops
+                                    a stale one, so there is no exception)
 =================================== ================================================================
 
 So every key raised while the program runs is consumed by exactly one KEY instruction of its
@@ -399,10 +411,14 @@ later key raised there: the chapter's "keys pressed at a halted calculator do no
 tests check the overwrite too: before each START after the first, KEY_OVERRUN must be set
 exactly when two or more keys were accepted at the halted calculator since the last START,
 and it is then cleared (W1C), so that KEY_OVERRUN at the end speaks of the running program
-only; and at the end KEY_AVAIL must be clear (the last key was taken). The checker reads
-"a key accepted while the program was not running" as "raised before the run's first
-instruction is in X": a key accepted in the two clocks between START's edge and that KEY is
-discarded too, which no test provokes (a key needs 61 ticks pressed).
+only; and at the end KEY_AVAIL must be clear (the last key was taken). The discard is the
+key register's own, at START's accepting edge (chapter *Keypad, display and scan tick*): a
+key raised before that edge and not taken is dropped there; one raised at that edge or
+later is raised while running (``a_start_runs_from_edge``), so ``a_calc_no_key_lost`` and
+``a_calc_key_taken_in_time`` make the program take it, and ``a_calc_key_instruction_finds_key``
+lets no second KEY instruction take it again: exactly one KEY instruction takes it. The
+``calc_start_key_*`` tests put a key's acceptance at each clock from two before START's
+edge to three after it.
 
 Return stack. ``tests/checkers/pcalc_stack_probe.sv`` (``pcalc_stack_probe_bind.sv``)
 reports the sequencer's ``stack_count`` at every clock out of reset through DPI-C; every
@@ -456,6 +472,26 @@ way (display ``0``), and so is the blank display after a reset.
        key handler, apply, the multiply or divide); C 7 / 0 = halts with DIV_ZERO only at
        PC 58, the TRAP of ``show_error``; then START, and all of it once more, so that a
        START that left the stack as the halt left it is seen
+   * - ``calc_start_key_after_stop``, ``calc_start_key_after_div_zero``,
+       ``calc_start_key_over_unread``
+     - START's discard at the clock: the program halted by STOP (after an 8, so the display
+       shows 8), by the DIV_ZERO halt of 7 / 0 = (the error pattern), or by STOP with a 3
+       then accepted at the halted calculator and left unread; a 5 pressed without
+       bounce and held 6 ticks past START, and START (sel 0x3, no idle gap) written so that
+       the keypad accepts the 5 k clocks after START's accepting edge, for k = -2 .. +3, each
+       k on a fresh block. The acceptance edge is the keypad model's, run ahead on the plant
+       (the strobe must come exactly there); START's edge is its ACK's. Expected, from the
+       calculator and scan chapters and the calculator model: k = -2, -1 dropped, the display
+       shows 0 (START's clear); k = 0 .. +3 processed, 5. Checked: the halted display in
+       every digit period before START, every digit period from the later of START's edge and
+       the strobe plus 8 ticks on, one strobe per key, and at the end the CSR: RUNNING,
+       IRQ_EN, no cause, KEY_AVAIL 0, KEY_CODE 5 (the discard keeps the code) and KEY_OVERRUN
+       0, but 1 where the 5 came over the unread 3 before START's edge (START leaves
+       KEY_OVERRUN; at the edge itself the discard empties the register first, so no
+       overrun). The PASS line lists the display each k settled on. On the RTL and program
+       before the discard (the first instruction a KEY that dropped the stale key), k = 0
+       and k = +1 fail in all three tests (the display stays 0: the first KEY took the 5),
+       and ``calc_start_key_over_unread`` also finds KEY_OVERRUN set at both
    * - ``calc_random_garnet``, ``calc_random_hematite``, ``calc_random_iolite``
      - 1,000 keys each: digits rich in 9 and 0, operations (subtract weighted), equals,
        an occasional clear (often in ERROR), knocks, 30 % of operation and equals keys
@@ -482,14 +518,16 @@ seed                         used for
 ``SEED_PLANT_SHORT``         DIGITS), of ``calc_short_div<N>``
 ``SEED_DUNE``,               the same for ``calc_trap_pc_and_stack``
 ``SEED_PLANT_TRAP``
+``SEED_START_KEY_STOP``,     initial state and BFM gaps of the three ``calc_start_key_*``
+``SEED_START_KEY_DIV_ZERO``, tests, plus k + 2 for offset k; their plants' seeds XOR a
+``SEED_START_KEY_UNREAD``    named salt (no bounce is drawn)
 ============================ ==============================================================
 
 Not covered: two keys held at once and rollover; SCAN_DIV other than 40 and 3686, and at
 3686 only the two short sequences at DIGITS 12 (no random keys, no reset in operation);
 where in the program a reset lands (the test only times it from the strobe); that the error
 pattern of a divide by zero is written before the halt rather than only shown after it; a
-key accepted while the program runs but before its first instruction after START (see
-Key takes above).
+key accepted at START's edge with bounce, or with another key held.
 
 Keypad, display and tick tests
 ------------------------------
@@ -501,8 +539,8 @@ test's named seed. The bench holds flat-port wrappers of each unit:
 =================== ===================================================================
 instance            what
 =================== ===================================================================
-keypad              ``pcalc_keypad``; the test drives the tick (period 24), take and
-                    overrun clear
+keypad              ``pcalc_keypad``; the test drives the tick (period 24), take,
+                    overrun clear and START's discard
 display             ``pcalc_display``; the test drives the tick (period 20) and writes
 tick x 4            ``pcalc_scan_tick`` at SCAN_DIV 16, 40, 400,000 and 1,048,575
 chain               scan tick, keypad and display wired as at the top, SCAN_DIV 3686
@@ -545,6 +583,16 @@ keypad_register          KEY_AVAIL set, overrun on an unread key with the new co
                          clear of KEY_OVERRUN in the model's acceptance clock of a new
                          overrun, once with KEY_OVERRUN clear before and once with it
                          set: KEY_OVERRUN set after, the new code held
+keypad_discard           START's discard of an empty register, of an unread key (its
+                         code kept) and of one with KEY_OVERRUN set (kept); a key accepted
+                         at the discard edge over an unread key, with KEY_OVERRUN set and
+                         clear before, and into an empty register: available, its code, no
+                         new overrun, then taken as any key; a key accepted at the edge
+                         before the discard, over an empty and over an unread register:
+                         dropped, KEY_OVERRUN as the accept left it. Each expectation is
+                         typed in from the chapter and also asked of the model; the
+                         discard is driven in exactly the model's acceptance clock (or the
+                         one after), and every strobe is at the model's edge, exact
 keypad_default_div       chain at 3686: one key for a 70-tick hold, none for 59 ticks
 display_timing           400 frames with random writes at random clocks, seg and com equal
                          to the model every clock; every lit period 20, no gap or glitch
@@ -579,9 +627,10 @@ keypad                rows one-cold; rows drive the row of a shadow scan count (
                       and only after, a shadow debounce count arrives at 2; the strobed
                       code is the table code of the shadow position and reaches the key
                       register; ``key_code_o`` holds between keys; KEY_AVAIL set by a key,
-                      cleared by a take, else unchanged; KEY_OVERRUN set by a key over an
-                      unread one without a take, not by a key in the clock of a take,
-                      sticky until the host clears it
+                      cleared by a take or START's discard (which keeps the code), else
+                      unchanged; KEY_OVERRUN set by a key over an unread one without a
+                      take or discard, not by a key in the clock of a take or discard,
+                      set by nothing else, sticky until the host clears it
 display               com one-cold; com is the digit a shadow counter of the ticks selects;
                       segments equal a shadow display register loaded only at boundaries;
                       nothing moves except in the clock after a tick
@@ -589,10 +638,14 @@ display               com one-cold; com is the digit a shadow counter of the tic
 
 The keypad checker's shadow scan and debounce counters run from the tick and the
 synchronizer's output ``u_col_sync.q_o``, the one internal name it uses, so it needs
-nothing else of the keypad's internals. Each of the 20 assertions has been seen to fire on
-a planted fault, one fault per run, in stand-ins of the three units written from this
-specification and kept outside the repository; every fault also failed the matching C++
-test.
+nothing else of the keypad's internals. Each of the 20 assertions the checkers had before
+START's discard has been seen to fire on a planted fault, one fault per run, in stand-ins
+of the three units written from this specification and kept outside the repository; every
+fault also failed the matching C++ test. The four added with the discard were seen to fire
+on one-line faults in a copy of ``pcalc_keypad.sv``, each failing ``keypad_discard`` too:
+the discard ignored in KEY_AVAIL's update (``a_discard_clears``), ignored in the overrun
+rule (``a_no_overrun_on_discard``, ``a_overrun_only_on_unread``), and the code reset by the
+discard (``a_discard_keeps_code``).
 
 Top-level tests (``tests/scan/top_scan_tests.cpp``, in the top-level binary at SCAN_DIV 40)
 put the plant on ``kp_row_o``/``kp_col_i`` and the capture on ``disp_com_o``/``disp_seg_o``:
@@ -649,7 +702,9 @@ STOP at edge Es            drops the instruction in D even when it is a HALT (ST
                            on the HALT); a fault in D at Es wins (its cause, no STOPPED);
                            a HALT in X at Es completes (DONE only)
 key arrival                a key taken while halted is seen by the next instruction; the
-                           one-clock shadow after a KEY take is below the model's grain
+                           one-clock shadow after a KEY take is below the model's grain;
+                           START drops an unread key (KEY_OVERRUN and the code stay), so
+                           a key arriving at a halt is seen after STEP or CONTINUE only
 ========================== ================================================================
 
 The model self-test (``make test-seq-model``, host compiler only) runs at DIGITS 3, 12 and
@@ -717,7 +772,9 @@ random_programs_initial_state 24 programs, each on a fresh block from random ini
 ============================= ==============================================================
 
 In a quarter of the run programs, and of the step programs that reach the chosen step, a
-key is pressed while the sequencer is halted and the model takes it at that boundary. Each test carries on after a mismatch, resetting
+key is pressed while the sequencer is halted and the model takes it at that boundary; the
+START of a run program then drops it, in the model as in the block, so the program finds
+KEY_AVAIL clear and the code of the dropped key. Each test carries on after a mismatch, resetting
 both sides; a mismatch names the seed, the program index, its entry and any planted fault,
 and gives the last instructions and the next one disassembled. The PASS line counts
 programs, instructions, faulting programs, steps, keys and what each STOP met. The
@@ -746,9 +803,9 @@ bound). Each task prints ``PASS
 formal.<unit>.<property>`` or ``FAIL`` with the failing assertion; a counterexample, an
 undecided proof (``UNKNOWN``), a time-out (120 s per task) or a tool error fails, and the
 target exits non-zero. Work folders are ``build/formal/<unit>_<property>``. The whole of
-pundit_calc's run (97 tasks) took 4.5 minutes with four tasks at a time on this shared
-machine (``make formal-calc FORMAL_JOBS=4``), most of it the seven ``pstore`` tasks, about
-45 s each.
+pundit_calc's run (104 tasks since START's discard) took 2.8 minutes with four tasks at a
+time on this shared machine (``make formal-calc FORMAL_JOBS=4``), most of it the ``exec``
+tasks (about 400 s of the tasks' 530 s together); the seven ``pstore`` tasks took 44 s.
 
 Yosys reads the design through ``read_slang``, which takes only immediate assertions or a
 one-expression ``assert property``, so each formal property is one expression over the
@@ -766,8 +823,8 @@ wb_slave    the bus, RUNNING, PC, causes, flags, store, register-file and key re
 useq        host commands, the instruction word (any program), the execute unit's   DIGITS 12
             operand checks, forwarded flags and X negative, KEY_AVAIL; nothing
             assumed
-keypad      the tick (in any clock, not only every SCAN_DIV-th), columns, take and  none
-            overrun clear; nothing assumed
+keypad      the tick (in any clock, not only every SCAN_DIV-th), columns, take,     none
+            START's discard and overrun clear; nothing assumed
 display     the tick (any clock), display writes; nothing assumed                   none
 scan_tick   no inputs but reset                                                     SCAN_DIV
                                                                                     16, 3686,
@@ -805,6 +862,10 @@ wb_slave.response_in_time           no accepted transfer is left without its res
 wb_slave.err_no_side_effect         no ERR for a transfer that made a store request, a
                                     register-file write, a CSR write, a command strobe,
                                     a cause clear or a key overrun clear
+wb_slave.discard_is_start           ``key_if.discard`` is high exactly in the clock in
+                                    which a START is accepted: by the bus model, a CSR
+                                    write with bit 8 and ``wb_sel_i[1]`` set, while
+                                    RUNNING is low
 useq.no_issue_halted                no issue while RUNNING is low
 useq.no_issue_on_fault              a faulting or trapping D instruction never issues
 useq.stack_count_max                the return stack never holds more than 4 entries
@@ -849,6 +910,11 @@ pstore.fetch_word_is_ram_word       the fetch port's instruction is the RAM's ou
 keypad.rows_one_cold                kp_row_o has exactly one line low
 keypad.debounce_range               the debounce count stays within 1..63
 keypad.key_valid_one_clock          key_valid_o is never high two clocks running
+keypad.avail_falls_only_at_drop     KEY_AVAIL falls only at an edge whose clock had a
+                                    take or START's discard (or at reset)
+keypad.drop_keeps_only_new_key      after such an edge KEY_AVAIL is set only with
+                                    ``key_valid_o``, for a key accepted at that edge
+keypad.no_overrun_at_drop           KEY_OVERRUN never rises at such an edge
 display.com_one_cold                disp_com_o has exactly one line low
 scan_tick.tick_not_consecutive_divN no tick in two consecutive clocks, at SCAN_DIV N
 scan_tick.div_count_below_divN      the divider count stays below SCAN_DIV N
@@ -1397,12 +1463,18 @@ and the LC zero test come from the sequencer's own decode (``u_useq.cond_true``,
      - a strobe held through an ACK and acknowledged after one wait state (write; register-file or CSR read) or two (program-store read)
    * - ``c_key_accepted``, ``c_key_overrun``, ``c_key_taken``, ``c_display_write``
      - key_valid_o; KEY_OVERRUN rising; a take of an available key; a display register write
+   * - ``c_key_discarded``, ``c_key_accepted_before_start``, ``c_key_accepted_at_start``
+     - START's discard of an available key; a key accepted at the edge before START's
+       accepting edge (``key_valid_o`` in the discard's clock, dropped); a key accepted at
+       that edge itself (``key_valid_o`` in the clock after it, kept)
 
-Last run (``make coverage-calc VERILATOR_JOBS=2``, with the key-take checker, the stack probe
-and the program-store twins compiled in: all three widths, all benches, 28 runs; 16 minutes
-from a clean ``build/coverage/`` on a heavily shared machine with two builds at a time):
-lines 525/525 (100.0%), branches 134/134 (100.0%), cover points 90/90, no exclusion, every
-run passed.
+Last run (``make coverage-calc VERILATOR_JOBS=2``, with START's discard, its checkers, twins
+and the ``calc_start_key_*`` and ``keypad_discard`` tests: all three widths, all benches, 29
+runs; 7 minutes from a clean coverage folder on a shared machine): lines 525/525 (100.0%),
+branches 134/134 (100.0%), cover points 93/93, no exclusion, every run passed. The three
+discard cover points are hit by the top-level tests: ``c_key_discarded`` 327 times,
+``c_key_accepted_before_start`` and ``c_key_accepted_at_start`` 9 times each (the k = -1
+and k = 0 runs of the three ``calc_start_key_*`` tests at the three widths).
 Per file the line and branch figures are in ``report.txt``. Full coverage here says that
 every statement and arm ran, not that every combination was checked; the checks themselves
 are the tests' and the checkers'.
@@ -1428,11 +1500,26 @@ useq.fault_halts                         ``run_end`` ignores ``d_fault``
 keypad.rows_one_cold                     row 0 also driven with every other row
 keypad.debounce_range                    the count holds at 0 instead of 1
 keypad.key_valid_one_clock               ``key_valid_o`` while the count rests at 2
+keypad.avail_falls_only_at_drop          KEY_AVAIL also cleared by the overrun clear
+keypad.drop_keeps_only_new_key           the discard left out of KEY_AVAIL's clear
+keypad.no_overrun_at_drop                the discard left out of the overrun rule
+wb_slave.discard_is_start                the discard without RUNNING's gate (also:
+                                         from any CSR write with bit 8, sel ignored)
 display.com_one_cold                     two commons low at once
 scan_tick.tick_not_consecutive_div16     tick loaded on count >= SCAN_DIV - 2
 scan_tick.div_count_below_div16          tick loaded one count late
 (twin only: classic master)              harness data flipped every clock of a write
 ======================================== ==============================================
+
+Each fault planted for the four properties added with START's discard failed its own task
+alone (the other keypad tasks passed), and in the DIGITS = 12 build (all 38 tests) its twin
+fired: ``a_keypad_drop_keeps_only_new_key`` in 10 tests (calculator, random-program and
+Wishbone tests, with the keypad and key-take checkers), ``a_keypad_avail_falls_only_at_drop``
+in ``scan_top_keys`` and ``calc_directed``, ``a_keypad_no_overrun_at_drop`` in
+``calc_start_key_over_unread`` alone (k = 0; no other top-level test accepts a key over an
+unread one at START's edge), ``a_wb_discard_is_start`` in ``csr_command_rules`` and
+``wishbone_cycle_abort`` (a START written while running), with the key-take checker's
+``a_discard_is_start``.
 
 Not covered: the proofs are per unit or per pair of units, not of the whole block; the
 program-store proof stops at the RAM's port and joins the RAM proof by hand, and the ASAP7

@@ -29,5 +29,6 @@ bind pundit_calc pcalc_cover_points u_cover_points (
     .key_overrun  (key_bus.overrun),
     .key_avail    (key_bus.avail),
     .key_take     (key_bus.take),
+    .key_discard  (key_bus.discard),
     .disp_we      (disp_bus.we)
 );

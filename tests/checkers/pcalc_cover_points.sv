@@ -35,6 +35,7 @@ module pcalc_cover_points
     input logic                       key_overrun,
     input logic                       key_avail,
     input logic                       key_take,
+    input logic                       key_discard,
     input logic                       disp_we
 );
 
@@ -374,6 +375,17 @@ module pcalc_cover_points
 
   c_key_taken :
   cover property (@(posedge clk_i) disable iff (rst_i) key_take && key_avail);
+
+  // START's discard: an unread key dropped, a key accepted at the edge before START's
+  // accepting edge (dropped with it) and one accepted at that edge itself (kept).
+  c_key_discarded :
+  cover property (@(posedge clk_i) disable iff (rst_i) key_discard && key_avail);
+
+  c_key_accepted_before_start :
+  cover property (@(posedge clk_i) disable iff (rst_i) key_discard && key_valid_o);
+
+  c_key_accepted_at_start :
+  cover property (@(posedge clk_i) disable iff (rst_i) key_discard ##1 key_valid_o);
 
   c_display_write :
   cover property (@(posedge clk_i) disable iff (rst_i) disp_we);

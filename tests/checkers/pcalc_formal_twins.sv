@@ -1,6 +1,7 @@
 // pcalc_formal_twins: the properties proved by the formal target (tests/formal/), written
 // again as concurrent assertions so that every simulation checks them on the real block:
-// Wishbone slave, sequencer, keypad, display and scan tick, plus the master the proofs assume.
+// Wishbone slave (START's key discard included), sequencer, keypad (its key register's drops
+// included), display and scan tick, plus the master the proofs assume.
 // The sequencer's fault twins also check register-file data the proof leaves free.
 module pcalc_formal_twins
   import pcalc_pkg::*;
@@ -41,6 +42,10 @@ module pcalc_formal_twins
     input logic [3:0] kp_row_o,
     input logic [5:0] debounce,
     input logic key_valid_o,
+    input logic key_avail,
+    input logic key_overrun,
+    input logic key_take,
+    input logic key_discard,
     input logic [3:0] disp_com_o,
     input logic tick,
     input logic [SCAN_CNT_W-1:0] div_count
@@ -51,6 +56,8 @@ module pcalc_formal_twins
   localparam logic [SCAN_CNT_W-1:0] DIV_COUNT_LIMIT = SCAN_CNT_W'(SCAN_DIV);
   // wb_adr_i[11:10] of the program store window.
   localparam logic [1:0] PAGE_PSTORE = 2'b00;
+  // Commands sit in byte lane 1 of the CSR.
+  localparam int LANE_COMMAND = 1;
 
   // The proofs' model of the transfers accepted, from the bus alone.
   logic response;
@@ -60,6 +67,7 @@ module pcalc_formal_twins
   logic open_q;  // an accepted transfer has had no response yet
   logic store_read_q;  // it was a program-store read
   logic answered_q;  // the last accepted transfer has had its response
+  logic start_accept;  // a START accepted in this clock, from the bus and RUNNING alone
 
   // The D instruction decoded from the specification's tables, not the sequencer's decode.
   localparam logic [DIGIT_W-1:0] DIGIT_MAX_BCD = 4'd9;
@@ -112,6 +120,8 @@ module pcalc_formal_twins
   assign store_read_now = (wb_adr_i[11:10] == PAGE_PSTORE) && !wb_we_i;
   // A master that drops CYC before the response has ended the cycle: no response may follow.
   assign model_cancel = open_q & ~response & ~wb_cyc_i;
+  assign start_accept = model_accept && wb_we_i && {wb_adr_i, 2'b00} == ADDR_CSR
+      && wb_sel_i[LANE_COMMAND] && wb_dat_i[CSR_START] && !running;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -182,6 +192,10 @@ module pcalc_formal_twins
   a_wb_err_no_side_effect :
   assert property (@(posedge clk_i) disable iff (rst_i) host_side_effect |=> !wb_err_o)
   else $error("ERR for a transfer that wrote, commanded or cleared");
+
+  a_wb_discard_is_start :
+  assert property (@(posedge clk_i) disable iff (rst_i) key_discard == start_accept)
+  else $error("key discard %0b, START accepted %0b", key_discard, start_accept);
 
   a_useq_no_issue_halted :
   assert property (@(posedge clk_i) disable iff (rst_i) !running |-> !issue)
@@ -273,6 +287,22 @@ module pcalc_formal_twins
   a_keypad_key_valid_one_clock :
   assert property (@(posedge clk_i) disable iff (rst_i) key_valid_o |=> !key_valid_o)
   else $error("key_valid_o longer than one clock");
+
+  a_keypad_avail_falls_only_at_drop :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      key_avail && !key_take && !key_discard |=> key_avail)
+  else $error("KEY_AVAIL fell with no take and no discard");
+
+  // key_valid_o is high in the clock after the edge that accepted a key.
+  a_keypad_drop_keeps_only_new_key :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      key_take || key_discard |=> !key_avail || key_valid_o)
+  else $error("KEY_AVAIL after a take or discard with no key accepted at its edge");
+
+  a_keypad_no_overrun_at_drop :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      (key_take || key_discard) && !key_overrun |=> !key_overrun)
+  else $error("KEY_OVERRUN rose at a take or discard");
 
   a_display_com_one_cold :
   assert property (@(posedge clk_i) disable iff (rst_i) $onehot(~disp_com_o))

@@ -39,6 +39,10 @@ bind pundit_calc pcalc_formal_twins #(
     .kp_row_o(kp_row_o),
     .debounce(u_keypad.debounce_q),
     .key_valid_o(key_valid_o),
+    .key_avail(key_bus.avail),
+    .key_overrun(key_bus.overrun),
+    .key_take(key_bus.take),
+    .key_discard(key_bus.discard),
     .disp_com_o(disp_com_o),
     .tick(tick_bus.tick),
     .div_count(u_scan_tick.div_count_q)

@@ -5,6 +5,7 @@ bind pundit_calc pcalc_key_take_checker u_key_take_checker (
     .rst_i      (rst_i),
     .running    (ctrl_bus.running),
     .start      (ctrl_bus.start),
+    .key_discard(key_bus.discard),
     .issue      (issue_bus.issue),
     .op         (issue_bus.op),
     .key_valid_o(key_valid_o),

@@ -1,8 +1,9 @@
 // pcalc_key_take_checker: keys raised by the keypad against the KEY instructions that take them.
-// Always: the take strobe comes exactly from a KEY instruction in X, and the key register holds
-// a key exactly when one was raised and no KEY instruction has taken it since. With the
-// calculator program armed by its test: no key raised while it runs is lost or left untaken,
-// a run begins with the discard of START, and no other KEY instruction finds the register empty.
+// Always: the take strobe comes exactly from a KEY instruction in X, the discard exactly from
+// START, and the key register holds a key exactly when one was raised and neither a KEY
+// instruction nor START's edge has dropped it since. With the calculator program armed by its
+// test: no key raised while it runs is lost or left untaken, and no KEY instruction finds the
+// register empty.
 module pcalc_key_take_checker
   import pcalc_pkg::*;
 (
@@ -10,6 +11,7 @@ module pcalc_key_take_checker
     input logic               rst_i,
     input logic               running,
     input logic               start,        // START reaching the sequencer
+    input logic               key_discard,  // START's drop of the unread key
     input logic               issue,
     input op_e                op,
     input logic               key_valid_o,  // the keypad raises a key
@@ -30,18 +32,18 @@ module pcalc_key_take_checker
 
   logic armed_q;
   logic key_in_x_q;  // X holds a KEY instruction this clock
-  logic start_q;  // START was accepted at the last edge
-  logic first_in_x_q;  // the X instruction is the first of a run begun by START
-  logic held_q;  // a raised key no KEY instruction has taken, from before this clock
+  logic held_q;  // a raised key neither taken nor discarded, from before this clock
   logic [DIGIT_W-1:0] held_code_q;
   logic held_in_run_q;  // ... raised while running, and RUNNING has not fallen since
   logic [AGE_W-1:0] held_age_q;  // clocks since it was raised, saturating
-  logic pending;  // a raised key no KEY instruction has taken, this clock included
+  logic pending;  // a raised key neither taken nor discarded, this clock included
   logic [DIGIT_W-1:0] pending_code;
   logic pending_in_run;
 
   // A key raised in a clock is in the key register in that clock, and a KEY instruction in X
-  // in that clock takes it.
+  // or START's discard in that clock drops it. A key raised at START's accepting edge is
+  // raised in the clock after it, so it stays; RUNNING is high from that edge, so it is a key
+  // raised while running.
   assign pending = key_valid_o || held_q;
   assign pending_code = key_valid_o ? key_code_o : held_code_q;
   assign pending_in_run = running && (key_valid_o || held_in_run_q);
@@ -51,17 +53,13 @@ module pcalc_key_take_checker
     held_code_q <= pending_code;
     if (rst_i) begin
       key_in_x_q <= 1'b0;
-      start_q <= 1'b0;
-      first_in_x_q <= 1'b0;
       held_q <= 1'b0;
       held_in_run_q <= 1'b0;
       held_age_q <= '0;
     end else begin
       key_in_x_q <= issue && (op == OP_KEY);
-      start_q <= start;
-      first_in_x_q <= start_q && issue;
-      held_q <= pending && !key_in_x_q;
-      held_in_run_q <= pending_in_run && !key_in_x_q;
+      held_q <= pending && !key_in_x_q && !key_discard;
+      held_in_run_q <= pending_in_run && !key_in_x_q && !key_discard;
       if (key_valid_o) begin
         held_age_q <= AGE_W'(1);
       end else if (held_age_q != AGE_LIMIT) begin
@@ -75,13 +73,34 @@ module pcalc_key_take_checker
   else
     $error("key take strobe %0b with%s a KEY instruction in X", key_take, key_in_x_q ? "" : "out");
 
+  // The host port drops the unread key in START's accepting clock and in no other.
+  a_discard_is_start :
+  assert property (@(posedge clk_i) disable iff (rst_i) key_discard == start)
+  else $error("key discard %0b with%s START accepted", key_discard, start ? "" : "out");
+
+  // After START's edge the register holds a key exactly when one was raised at that edge.
+  a_start_drops_unread_key :
+  assert property (@(posedge clk_i) disable iff (rst_i) start |=> key_avail == key_valid_o)
+  else
+    $error(
+        "KEY_AVAIL %0b after START's edge, %s at that edge",
+        key_avail,
+        key_valid_o ? "a key was raised" : "no key was raised"
+    );
+
+  // RUNNING rises at START's edge, so a key raised there counts as raised while running and
+  // the calculator rules below make the program take it.
+  a_start_runs_from_edge :
+  assert property (@(posedge clk_i) disable iff (rst_i) start |=> running)
+  else $error("RUNNING low in the clock after START's accepting edge");
+
   a_key_register_holds_raised_key :
   assert property (@(posedge clk_i) disable iff (rst_i) key_avail == pending)
   else
     $error(
         "KEY_AVAIL %0b, but %s",
         key_avail,
-        pending ? "a raised key is untaken" : "every raised key was taken by a KEY instruction"
+        pending ? "a raised key is untaken" : "every raised key was taken or discarded"
     );
 
   a_key_register_code :
@@ -106,13 +125,10 @@ module pcalc_key_take_checker
         "calculator: key %0d untaken %0d clocks after it was raised", held_code_q, KEY_TAKE_LIMIT
     );
 
-  a_calc_start_discards :
-  assert property (@(posedge clk_i) disable iff (rst_i) armed_q && start |=> issue && op == OP_KEY)
-  else $error("calculator: the first instruction after START is not the KEY that discards");
-
+  // START's edge has dropped the stale key, so the program takes only keys raised from that
+  // edge on, each with one KEY instruction, and never runs a KEY on an empty register.
   a_calc_key_instruction_finds_key :
-  assert property (@(posedge clk_i) disable iff (rst_i)
-      armed_q && key_in_x_q && !first_in_x_q |-> pending)
-  else $error("calculator: a KEY instruction other than the discard found no raised key");
+  assert property (@(posedge clk_i) disable iff (rst_i) armed_q && key_in_x_q |-> pending)
+  else $error("calculator: a KEY instruction found no raised key");
 
 endmodule

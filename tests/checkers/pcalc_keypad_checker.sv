@@ -1,6 +1,7 @@
 // pcalc_keypad_checker: rows one-cold and following a shadow scan count, key_valid_o
-// exactly when the shadow debounce count arrives at 2, and the key register rules; bound
-// into every pcalc_keypad. The shadow reads the columns at the synchronizer's output.
+// exactly when the shadow debounce count arrives at 2, and the key register rules (a take or
+// START's discard drops the key); bound into every pcalc_keypad. The shadow reads the columns
+// at the synchronizer's output.
 module pcalc_keypad_checker
   import pcalc_pkg::*;
 (
@@ -15,7 +16,8 @@ module pcalc_keypad_checker
     input logic [DIGIT_W-1:0] key_code,
     input logic               key_overrun,
     input logic               key_take,
-    input logic               key_overrun_clear
+    input logic               key_overrun_clear,
+    input logic               key_discard
 );
   localparam logic [5:0] DEBOUNCE_RELOAD = 6'd63;
   localparam logic [5:0] DEBOUNCE_ACCEPT = 6'd2;
@@ -106,21 +108,44 @@ module pcalc_keypad_checker
   assert property (@(posedge clk_i) disable iff (rst_i) key_take && !accept |=> !key_avail)
   else $error("take did not clear KEY_AVAIL");
 
+  a_discard_clears :
+  assert property (@(posedge clk_i) disable iff (rst_i) key_discard && !accept |=> !key_avail)
+  else $error("START's discard did not clear KEY_AVAIL");
+
+  // The discard drops only the key's availability: the code stays for the host to read.
+  a_discard_keeps_code :
+  assert property (@(posedge clk_i) disable iff (rst_i) key_discard && !accept |=> $stable(
+      key_code
+  ))
+  else $error("START's discard changed the key register's code");
+
   a_avail_holds :
-  assert property (@(posedge clk_i) disable iff (rst_i) !key_take && !accept |=> key_avail == $past(
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      !key_take && !key_discard && !accept |=> key_avail == $past(
       key_avail
   ))
-  else $error("KEY_AVAIL changed with no key and no take");
+  else $error("KEY_AVAIL changed with no key, no take and no discard");
 
   a_overrun_on_unread :
   assert property (@(posedge clk_i) disable iff (rst_i)
-      accept && key_avail && !key_take |=> key_overrun)
+      accept && key_avail && !key_take && !key_discard |=> key_overrun)
   else $error("key accepted over an unread key without KEY_OVERRUN");
 
   a_no_overrun_on_take :
   assert property (@(posedge clk_i) disable iff (rst_i)
       accept && key_take && !key_overrun |=> !key_overrun)
   else $error("key accepted in the clock of a take set KEY_OVERRUN");
+
+  a_no_overrun_on_discard :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      accept && key_discard && !key_overrun |=> !key_overrun)
+  else $error("key accepted in the clock of START's discard set KEY_OVERRUN");
+
+  // KEY_OVERRUN rises only for a key accepted over an unread one that nothing drops.
+  a_overrun_only_on_unread :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      !key_overrun && !(accept && key_avail && !key_take && !key_discard) |=> !key_overrun)
+  else $error("KEY_OVERRUN set with no key accepted over an unread one");
 
   a_overrun_sticky :
   assert property (@(posedge clk_i) disable iff (rst_i)
@@ -129,6 +154,6 @@ module pcalc_keypad_checker
 
   a_overrun_cleared :
   assert property (@(posedge clk_i) disable iff (rst_i)
-      key_overrun_clear && !(accept && key_avail && !key_take) |=> !key_overrun)
+      key_overrun_clear && !(accept && key_avail && !key_take && !key_discard) |=> !key_overrun)
   else $error("host clear did not clear KEY_OVERRUN");
 endmodule

@@ -20,7 +20,8 @@ bind pcalc_keypad pcalc_keypad_checker u_keypad_checker (
     .key_code         (key.code),
     .key_overrun      (key.overrun),
     .key_take         (key.take),
-    .key_overrun_clear(key.overrun_clear)
+    .key_overrun_clear(key.overrun_clear),
+    .key_discard      (key.discard)
 );
 
 bind pcalc_display pcalc_display_checker u_display_checker (

@@ -32,7 +32,7 @@ module pcalc_formal_exec_top
     output logic                      disp_we_o,
     output logic [              15:0] disp_codes_o,
     output logic [DIGIT_W*DIGITS-1:0] wr_data_a_o,
-    output logic [               2:0] key_unused_o
+    output logic [               3:0] key_unused_o
 );
 
   pcalc_issue_if issue_bus ();
@@ -54,6 +54,7 @@ module pcalc_formal_exec_top
   assign key_bus.avail = 1'b0;
   assign key_bus.overrun = 1'b0;
   assign key_bus.overrun_clear = 1'b0;
+  assign key_bus.discard = 1'b0;
   // The slave drives index, half, lanes and data straight from the bus and raises the write
   // strobe only for an accepted write, so free signals model refused writes too.
   assign rf_host_bus.reg_idx = host_reg_idx_i;
@@ -130,6 +131,6 @@ module pcalc_formal_exec_top
   assign disp_we_o = disp_bus.we;
   assign disp_codes_o = disp_bus.codes;
   assign wr_data_a_o = rf_bus.wr_data_a;
-  assign key_unused_o = {key_bus.avail, key_bus.overrun, key_bus.overrun_clear};
+  assign key_unused_o = {key_bus.avail, key_bus.overrun, key_bus.overrun_clear, key_bus.discard};
 
 endmodule

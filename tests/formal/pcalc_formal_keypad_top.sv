@@ -1,6 +1,6 @@
 // pcalc_formal_keypad_top: formal harness of pcalc_keypad. The tick (any clock, not only
-// every SCAN_DIV-th), the columns, the take and the overrun clear are free inputs; the bind
-// below adds the obligations.
+// every SCAN_DIV-th), the columns, the take, START's discard and the overrun clear are free
+// inputs; the bind below adds the obligations.
 module pcalc_formal_keypad_top
   import pcalc_pkg::DIGIT_W;
 (
@@ -10,6 +10,7 @@ module pcalc_formal_keypad_top
     input  logic [        3:0] kp_col_i,
     input  logic               take_i,
     input  logic               overrun_clear_i,
+    input  logic               discard_i,
     output logic [        3:0] kp_row_o,
     output logic               key_valid_o,
     output logic [        3:0] key_code_o,
@@ -24,6 +25,7 @@ module pcalc_formal_keypad_top
   assign tick_bus.tick = tick_i;
   assign key_bus.take = take_i;
   assign key_bus.overrun_clear = overrun_clear_i;
+  assign key_bus.discard = discard_i;
 
   pcalc_keypad u_keypad (
       .clk_i      (clk_i),
@@ -48,5 +50,9 @@ bind pcalc_keypad pcalc_formal_keypad_props u_formal_keypad_props (
     .rst_i      (rst_i),
     .kp_row_o   (kp_row_o),
     .debounce   (debounce_q),
-    .key_valid_o(key_valid_o)
+    .key_valid_o(key_valid_o),
+    .key_avail  (key.avail),
+    .key_overrun(key.overrun),
+    .key_take   (key.take),
+    .key_discard(key.discard)
 );

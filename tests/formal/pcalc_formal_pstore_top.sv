@@ -41,6 +41,7 @@ module pcalc_formal_pstore_top
     output logic [  DIGIT_W-1:0] imm_o,
     output logic [  DIGIT_W-1:0] dc_o,
     output logic                 overrun_clear_o,
+    output logic                 key_discard_o,
     output logic                 key_take_o
 );
 
@@ -138,6 +139,7 @@ module pcalc_formal_pstore_top
   assign imm_o = issue_bus.imm;
   assign dc_o = issue_bus.dc;
   assign overrun_clear_o = key_bus.overrun_clear;
+  assign key_discard_o = key_bus.discard;
   assign key_take_o = key_bus.take;
 
 endmodule

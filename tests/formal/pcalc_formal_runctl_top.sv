@@ -46,6 +46,7 @@ module pcalc_formal_runctl_top
     output logic [  DIGIT_W-1:0] imm_o,
     output logic [  DIGIT_W-1:0] dc_o,
     output logic                 overrun_clear_o,
+    output logic                 key_discard_o,
     output logic                 key_take_o
 );
 
@@ -132,6 +133,7 @@ module pcalc_formal_runctl_top
   assign imm_o = issue_bus.imm;
   assign dc_o = issue_bus.dc;
   assign overrun_clear_o = key_bus.overrun_clear;
+  assign key_discard_o = key_bus.discard;
   assign key_take_o = key_bus.take;
 
 endmodule

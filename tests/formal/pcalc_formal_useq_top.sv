@@ -38,7 +38,7 @@ module pcalc_formal_useq_top
     output op_e                  op_o,
     output logic [  DIGIT_W-1:0] imm_o,
     output logic [  DIGIT_W-1:0] dc_o,
-    output logic [          3:0] key_unused_o
+    output logic [          4:0] key_unused_o
 );
 
   pcalc_ctrl_if ctrl_bus ();
@@ -71,6 +71,7 @@ module pcalc_formal_useq_top
   assign key_bus.overrun = 1'b0;
   assign key_bus.take = 1'b0;
   assign key_bus.overrun_clear = 1'b0;
+  assign key_bus.discard = 1'b0;
 
   pcalc_useq u_useq (
       .clk_i(clk_i),
@@ -94,7 +95,9 @@ module pcalc_formal_useq_top
   assign op_o = issue_bus.op;
   assign imm_o = issue_bus.imm;
   assign dc_o = issue_bus.dc;
-  assign key_unused_o = {key_bus.overrun_clear, key_bus.take, key_bus.overrun, |key_bus.code};
+  assign key_unused_o = {
+    key_bus.discard, key_bus.overrun_clear, key_bus.take, key_bus.overrun, |key_bus.code
+  };
 
 endmodule
 

@@ -2,7 +2,9 @@
 // Wishbone master they assume, which may end a cycle at any clock by dropping CYC. Each
 // property is one expression, checked outside reset, against a model of the transfers
 // accepted that follows the bus alone.
-module pcalc_formal_wb_props (
+module pcalc_formal_wb_props
+  import pcalc_pkg::*;
+(
     input logic        clk_i,
     input logic        rst_i,
     input logic [11:2] wb_adr_i,
@@ -14,7 +16,9 @@ module pcalc_formal_wb_props (
     input logic [31:0] wb_dat_o,
     input logic        wb_ack_o,
     input logic        wb_err_o,
-    input logic        side_effect  // any store request, register-file write, command or W1C
+    input logic        side_effect,  // any store request, register-file write, command or W1C
+    input logic        running,
+    input logic        key_discard
 );
 
   localparam int AGE_W = 2;
@@ -23,6 +27,9 @@ module pcalc_formal_wb_props (
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
   // wb_adr_i[11:10] of the program store window.
   localparam logic [1:0] PAGE_PSTORE = 2'b00;
+  localparam int WORD_LSB = 2;
+  // Commands sit in byte lane 1 of the CSR.
+  localparam int LANE_COMMAND = 1;
 
   // The solver starts every register at any value except this one, so the first clock is
   // in reset and the proof covers every state reachable from reset. The initial value is
@@ -47,12 +54,16 @@ module pcalc_formal_wb_props (
   logic [3:0] held_sel_q;
   logic held_we_q;
   logic [31:0] held_dat_q;
+  logic start_accept;  // a START accepted in this clock, from the bus and RUNNING alone
 
   assign response = wb_ack_o | wb_err_o;
   // A strobe is accepted when none is open and no response is on the bus.
   assign model_accept = wb_cyc_i & wb_stb_i & ~open_q & ~response;
   // CYC low before the response ends the cycle: the open transfer gets no response.
   assign model_cancel = open_q & ~response & ~wb_cyc_i;
+  // A CSR write with the START bit in a selected command lane, while halted.
+  assign start_accept = model_accept && wb_we_i && wb_adr_i == ADDR_CSR[11:WORD_LSB]
+      && wb_sel_i[LANE_COMMAND] && wb_dat_i[CSR_START] && !running;
 
   always_ff @(posedge clk_i) begin
     past_valid_q <= 1'b1;
@@ -118,6 +129,8 @@ module pcalc_formal_wb_props (
       p_no_response_after_cyc_low : assert (!(response && cyc_low_q));
       p_cancelled_read_keeps_data :
       assert (!(store_read_cancelled_q && wb_dat_o != dat_o_before_q));
+      // The key register drops its unread key in START's accepting clock and in no other.
+      p_discard_is_start : assert (key_discard == start_accept);
     end
   end
 

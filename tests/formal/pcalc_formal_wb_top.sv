@@ -43,6 +43,7 @@ module pcalc_formal_wb_top
     output logic [          3:0] rf_byte_en_o,
     output logic [         31:0] rf_wdata_o,
     output logic                 overrun_clear_o,
+    output logic                 key_discard_o,
     output logic                 key_take_o
 );
 
@@ -100,11 +101,13 @@ module pcalc_formal_wb_top
   assign rf_byte_en_o = rf_host_bus.byte_en;
   assign rf_wdata_o = rf_host_bus.wdata;
   assign overrun_clear_o = key_bus.overrun_clear;
+  assign key_discard_o = key_bus.discard;
   assign key_take_o = key_bus.take;
 
 endmodule
 
-// csr_write is the slave's own name for an accepted CSR write (commands and IRQ_EN).
+// csr_write is the slave's own name for an accepted CSR write (commands and IRQ_EN); RUNNING
+// and the discard are the slave's interface members.
 bind pcalc_wb_slave pcalc_formal_wb_props u_formal_wb_props (
     .clk_i(clk_i),
     .rst_i(rst_i),
@@ -118,5 +121,7 @@ bind pcalc_wb_slave pcalc_formal_wb_props u_formal_wb_props (
     .wb_ack_o(wb_ack_o),
     .wb_err_o(wb_err_o),
     .side_effect(pstore.req || rf.we || csr_write || ctrl.start || ctrl.step || ctrl.cont
-        || ctrl.stop || (ctrl.cause_clear != '0) || key.overrun_clear)
+        || ctrl.stop || (ctrl.cause_clear != '0) || key.overrun_clear),
+    .running(ctrl.running),
+    .key_discard(key.discard)
 );

@@ -8,6 +8,7 @@ response_in_time
 err_no_side_effect
 no_response_after_cyc_low
 cancelled_read_keeps_data
+discard_is_start
 
 [options]
 mode prove
@@ -26,6 +27,7 @@ response_in_time: chformal -assert -remove t:$check c:*.p_response_in_time %d
 err_no_side_effect: chformal -assert -remove t:$check c:*.p_err_no_side_effect %d
 no_response_after_cyc_low: chformal -assert -remove t:$check c:*.p_no_response_after_cyc_low %d
 cancelled_read_keeps_data: chformal -assert -remove t:$check c:*.p_cancelled_read_keeps_data %d
+discard_is_start: chformal -assert -remove t:$check c:*.p_discard_is_start %d
 select -assert-count 1 t:$check c:*.p_* %i
 
 [files]

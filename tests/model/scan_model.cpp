@@ -49,7 +49,7 @@ void KeypadModel::reset() {
 }
 
 void KeypadModel::edge(bool tick, const std::function<bool(int)>& key_down, bool take,
-                       bool overrun_clear) {
+                       bool overrun_clear, bool discard) {
   bool accepted = false;
   if (tick) {
     if (!key_down(scan_count_)) {
@@ -64,14 +64,17 @@ void KeypadModel::edge(bool tick, const std::function<bool(int)>& key_down, bool
   key_valid_ = accepted;
   accepted_position_ = accepted ? scan_count_ : -1;
   if (overrun_clear) overrun_ = false;
+  // A take and START's discard both empty the register; the discard leaves the code and
+  // KEY_OVERRUN as they are.
+  const bool drop = take || discard;
   if (accepted) {
     const unsigned code = key_code_of_position(scan_count_);
     key_code_out_ = code;
     register_code_ = code;
-    // A take in the same clock empties the register as the new key fills it: no overrun.
-    if (avail_ && !take) overrun_ = true;
+    // A drop in the same clock empties the register as the new key fills it: no overrun.
+    if (avail_ && !drop) overrun_ = true;
     avail_ = true;
-  } else if (take) {
+  } else if (drop) {
     avail_ = false;
   }
 }

@@ -40,8 +40,10 @@ class KeypadModel {
  public:
   KeypadModel() { reset(); }
   void reset();
-  // key_down(position): the scanner's synchronized read of that key at this tick.
-  void edge(bool tick, const std::function<bool(int)>& key_down, bool take, bool overrun_clear);
+  // key_down(position): the scanner's synchronized read of that key at this tick. discard:
+  // the host's START is accepted at this edge, which drops the unread key as a take does.
+  void edge(bool tick, const std::function<bool(int)>& key_down, bool take, bool overrun_clear,
+            bool discard = false);
   int scan_count() const { return scan_count_; }
   unsigned debounce() const { return debounce_; }
   uint8_t rows() const { return one_cold(static_cast<unsigned>(scan_count_) >> 2); }

@@ -120,6 +120,9 @@ void SeqModel::start(unsigned entry) {
   state_.pc = entry & kPcMask;
   state_.cause = 0;
   state_.stack.clear();
+  // START's accepting edge drops a key accepted before it (a key accepted at that edge is
+  // the caller's key_arrive() after start()).
+  state_.key_avail = false;
   state_.running = true;
   step_pending_ = false;
 }

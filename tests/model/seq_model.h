@@ -40,7 +40,7 @@ class SeqModel {
   void write_program(unsigned addr, uint32_t word);
   void write_reg(unsigned idx, uint64_t value);  // host write of a whole register; digits >= DIGITS dropped
   uint64_t read_reg(unsigned idx) const;
-  void start(unsigned entry);  // CSR START
+  void start(unsigned entry);  // CSR START (drops the unread key; KEY_OVERRUN and the code stay)
   void cont();                 // CSR CONTINUE
   void step();                 // CSR STEP: the next execute() runs one instruction then halts
   void stop();                 // CSR STOP: halts before the next instruction, STOPPED

@@ -531,8 +531,13 @@ void test_conditions(int digits) {
                                     encode(OP_NOP, 0, 0, CNT_NONE, NEXT_TRAP, COND_ALWAYS),
                                     encode(OP_NOP, 0, 0, CNT_NONE, NEXT_HALT, COND_NKEY),
                                     encode(OP_NOP, 0, 0, CNT_NONE, NEXT_TRAP, COND_ALWAYS)});
-  keys.key_arrive(5);
+  // START drops a key accepted before it, keeping its code; a key accepted at START's edge
+  // or later is the program's.
+  keys.key_arrive(9);
   keys.start(0);
+  check.expect(!keys.state().key_avail, "key: START dropped the unread key");
+  check.eq("key: code kept by START", 9, keys.state().key_code);
+  keys.key_arrive(5);
   keys.run(kRunLimit);
   check.eq("key: cause", CAUSE_DONE, keys.state().cause);
   check.eq("key: r0", 0x05, keys.read_reg(0));
@@ -541,6 +546,8 @@ void test_conditions(int digits) {
   keys.key_arrive(15);
   check.expect(keys.state().key_overrun, "key: overrun");
   keys.start(0);
+  check.expect(keys.state().key_overrun, "key: overrun kept by START");
+  keys.key_arrive(15);
   keys.run(kRunLimit);
   check.eq("key: r0 second", 0x15, keys.read_reg(0));
   keys.write_reg(0, 0);

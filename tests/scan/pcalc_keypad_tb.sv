@@ -1,5 +1,5 @@
 // pcalc_keypad_tb: flat-port test wrapper of pcalc_keypad; the test drives the scan tick
-// and the key register's take and overrun clear directly.
+// and the key register's take, overrun clear and START discard directly.
 module pcalc_keypad_tb
   import pcalc_pkg::*;
 (
@@ -14,7 +14,8 @@ module pcalc_keypad_tb
     output logic [DIGIT_W-1:0] key_reg_code_o,
     output logic               key_overrun_o,
     input  logic               key_take_i,
-    input  logic               key_overrun_clear_i
+    input  logic               key_overrun_clear_i,
+    input  logic               key_discard_i
 );
   pcalc_tick_if tick_bus ();
   pcalc_key_if key_bus ();
@@ -22,6 +23,7 @@ module pcalc_keypad_tb
   assign tick_bus.tick = tick_i;
   assign key_bus.take = key_take_i;
   assign key_bus.overrun_clear = key_overrun_clear_i;
+  assign key_bus.discard = key_discard_i;
 
   pcalc_keypad u_keypad (
       .clk_i      (clk_i),

@@ -17,6 +17,7 @@ module pcalc_scan_bench
     output logic               kp_key_overrun_o,
     input  logic               kp_key_take_i,
     input  logic               kp_key_overrun_clear_i,
+    input  logic               kp_key_discard_i,
     // pcalc_display with a driven tick
     input  logic               dp_tick_i,
     input  logic               dp_we_i,
@@ -56,7 +57,8 @@ module pcalc_scan_bench
       .key_reg_code_o     (kp_key_reg_code_o),
       .key_overrun_o      (kp_key_overrun_o),
       .key_take_i         (kp_key_take_i),
-      .key_overrun_clear_i(kp_key_overrun_clear_i)
+      .key_overrun_clear_i(kp_key_overrun_clear_i),
+      .key_discard_i      (kp_key_discard_i)
   );
 
   pcalc_display_tb u_display_tb (

@@ -24,7 +24,9 @@ module pcalc_scan_chain_tb
   pcalc_disp_if disp_bus ();
 
   assign key_bus.take = key_take_i;
+  // The chain has no host: no overrun clear and no START discard.
   assign key_bus.overrun_clear = 1'b0;
+  assign key_bus.discard = 1'b0;
   assign disp_bus.we = disp_we_i;
   assign disp_bus.codes = disp_codes_i;
 

@@ -51,6 +51,8 @@ constexpr int RESET_CLOCKS = 4;
 // Clocks a key_valid_o may trail the model's acceptance edge in the count-only tests; the
 // timing test allows none.
 constexpr uint64_t KEY_SLACK_COUNTS = 2;
+// The key register's code after reset (the reset state table).
+constexpr unsigned KEY_REGISTER_CODE_RESET = 0;
 
 struct KeyEvent {
   uint64_t clock;
@@ -118,6 +120,7 @@ class Bench {
     top->ch_kp_col_i = chain_plant.columns(top->ch_kp_row_o, next);
     top->kp_key_take_i = take;
     top->kp_key_overrun_clear_i = overrun_clear;
+    top->kp_key_discard_i = discard;
     top->dp_we_i = disp_we;
     top->dp_codes_i = disp_codes;
     top->ch_key_take_i = chain_take;
@@ -125,13 +128,13 @@ class Bench {
     top->ch_codes_i = chain_codes;
     edge_only();
     keypad.edge(kp_tick, [&](int position) { return plant.closed(position, clock); }, take,
-                overrun_clear);
+                overrun_clear, discard);
     display.edge(dp_tick, disp_we, disp_codes);
     chain_keypad.edge(ch_tick, [&](int position) { return chain_plant.closed(position, clock); },
                       chain_take, false);
     chain_display.edge(ch_tick, chain_we, chain_codes);
-    if (take || overrun_clear) last_register_input = clock;
-    take = overrun_clear = disp_we = chain_take = chain_we = false;
+    if (take || overrun_clear || discard) last_register_input = clock;
+    take = overrun_clear = discard = disp_we = chain_take = chain_we = false;
     observe();
   }
   void run(uint64_t clocks) {
@@ -167,6 +170,7 @@ class Bench {
   // This clock's stimulus, cleared after each step.
   bool take = false;
   bool overrun_clear = false;
+  bool discard = false;  // START's discard, as the host port drives it in START's clock
   bool disp_we = false;
   uint16_t disp_codes = 0;
   bool chain_take = false;
@@ -575,6 +579,104 @@ void test_keypad_register(Bench& bench) {
   bench.notes.push_back("keys=" + std::to_string(bench.dut_keys.size()));
 }
 
+// Presses `position` cleanly and drives START's discard in the clock that ends `offset` edges
+// after the model's acceptance edge (0: the discard edge is the acceptance edge; 1: the key
+// was accepted at the edge before it); then releases the key and rests. False when the model
+// saw no acceptance to pair the discard with.
+bool press_with_discard(Bench& bench, int position, uint64_t offset) {
+  bench.to_quiet(KEYPAD_PERIOD);
+  bench.plant.press(position, bench.clock + 1);
+  uint64_t accept_edge = 0;
+  bool discarded = false;
+  for (uint64_t i = 0; i < 90ull * KEYPAD_PERIOD; ++i) {
+    const uint64_t next = bench.clock + 1;
+    if (accept_edge == 0) {
+      KeypadModel ahead = bench.keypad;
+      ahead.edge(bench.tick_in(next, KEYPAD_PERIOD), [&](int key) { return bench.plant.closed(key, next); },
+                 false, false);
+      if (ahead.key_valid()) accept_edge = next;
+    }
+    if (accept_edge != 0 && next == accept_edge + offset) {
+      bench.discard = true;
+      discarded = true;
+    }
+    bench.step();
+  }
+  bench.plant.release(position, bench.clock + 1);
+  bench.run(8ull * KEYPAD_PERIOD);
+  return discarded;
+}
+
+void test_keypad_discard(Bench& bench) {
+  // START's discard (the scan chapter, Keypad): KEY_AVAIL cleared at its edge, KEY_OVERRUN and
+  // the code left as they are; a key accepted at that same edge stays and is no overrun.
+  const std::string at = "key register";
+  auto expect = [&](bool avail, bool overrun, unsigned code, const std::string& step) {
+    if (bench.keypad.avail() != avail || bench.keypad.overrun() != overrun ||
+        bench.keypad.register_code() != code)
+      bench.fail("model disagrees with the specification after " + step);
+    if (bench.top->kp_key_avail_o != avail || bench.top->kp_key_overrun_o != overrun ||
+        bench.top->kp_key_reg_code_o != code)
+      bench.fail(at + " after " + step + ": avail " + std::to_string(bench.top->kp_key_avail_o) +
+                 " overrun " + std::to_string(bench.top->kp_key_overrun_o) + " code " +
+                 std::to_string(bench.top->kp_key_reg_code_o) + ", expected " + std::to_string(avail) +
+                 " " + std::to_string(overrun) + " " + std::to_string(code));
+  };
+  auto discard_now = [&]() {
+    bench.to_quiet(KEYPAD_PERIOD);
+    bench.discard = true;
+    bench.run(4);
+  };
+  unsigned paired = 0;
+  // An empty register: nothing to drop, and the reset code stays.
+  discard_now();
+  expect(false, false, KEY_REGISTER_CODE_RESET, "discard of an empty register");
+  // An unread key: dropped, its code kept.
+  press_and_hold(bench, 2, 64, 0, 0, false);
+  expect(true, false, key_code_of_position(2), "first key");
+  discard_now();
+  expect(false, false, key_code_of_position(2), "discard of an unread key");
+  // An unread key with an overrun pending: the key dropped, KEY_OVERRUN still set.
+  press_and_hold(bench, 6, 64, 0, 0, false);
+  press_and_hold(bench, 9, 64, 0, 0, false);
+  expect(true, true, key_code_of_position(9), "second key unread");
+  discard_now();
+  expect(false, true, key_code_of_position(9), "discard with an overrun pending");
+  // A key accepted at the discard edge over an unread key: it replaces the dropped one,
+  // stays available and sets no overrun; first with KEY_OVERRUN set, then with it clear.
+  press_and_hold(bench, 4, 64, 0, 0, false);
+  expect(true, true, key_code_of_position(4), "unread key, overrun still set");
+  paired += press_with_discard(bench, 11, 0);
+  expect(true, true, key_code_of_position(11), "key accepted at the discard edge, overrun set before");
+  bench.to_quiet(KEYPAD_PERIOD);
+  bench.overrun_clear = true;
+  bench.run(4);
+  expect(true, false, key_code_of_position(11), "overrun clear");
+  paired += press_with_discard(bench, 3, 0);
+  expect(true, false, key_code_of_position(3), "key accepted at the discard edge over an unread key");
+  // The kept key is an ordinary key: a take empties the register.
+  bench.to_quiet(KEYPAD_PERIOD);
+  bench.take = true;
+  bench.run(4);
+  expect(false, false, key_code_of_position(3), "take of the kept key");
+  // A key accepted at the discard edge into an empty register.
+  paired += press_with_discard(bench, 13, 0);
+  expect(true, false, key_code_of_position(13), "key accepted at the discard edge, register empty before");
+  // A key accepted at the edge before the discard's is dropped with the register's contents,
+  // first with no overrun, then with one pending (it stays).
+  bench.take = true;
+  bench.run(4);
+  paired += press_with_discard(bench, 8, 1);
+  expect(false, false, key_code_of_position(8), "key accepted at the edge before the discard");
+  press_and_hold(bench, 1, 64, 0, 0, false);
+  paired += press_with_discard(bench, 14, 1);
+  expect(false, true, key_code_of_position(14), "key accepted over an unread key at the edge before the discard");
+  if (paired != 5) bench.fail("only " + std::to_string(paired) + " of 5 acceptances paired with a discard");
+  match_keys(bench, bench.dut_keys, bench.model_keys, 0, at);
+  bench.notes.push_back("discards=" + std::to_string(4 + paired) +
+                        " at_accept_edge=3 after_accept_edge=2 keys=" + std::to_string(bench.dut_keys.size()));
+}
+
 void test_keypad_default_div(Bench& bench) {
   // The scan subsystem at the default SCAN_DIV: one held key, one released at tick 60.
   std::vector<std::pair<uint64_t, uint64_t>> presses;
@@ -758,6 +860,7 @@ const TestEntry TESTS[] = {
     {"keypad_bounce_then_hold", test_keypad_bounce_then_hold, SEED_CEDAR},
     {"keypad_two_keys", test_keypad_two_keys, SEED_DAHLIA},
     {"keypad_register", test_keypad_register, SEED_ELDER},
+    {"keypad_discard", test_keypad_discard, SEED_GORSE},
     {"keypad_default_div", test_keypad_default_div, SEED_FERN},
     {"display_timing", test_display_timing, SEED_GORSE},
     {"display_write_boundary", test_display_write_boundary, SEED_HAZEL},

@@ -12,7 +12,7 @@ SCAN_CPP := tests/scan/scan_unit_tests.cpp tests/model/scan_model.cpp \
 SCAN_BENCH := $(SCAN_BUILD)/bench/Vpcalc_scan_bench
 SCAN_UNIT_TESTS := tick_div16 tick_div40 tick_div3686 tick_div400000 tick_div1048575 \
   keypad_every_key keypad_accept_timing keypad_hold_long keypad_release_tick60 \
-  keypad_bounce_short keypad_bounce_then_hold keypad_two_keys keypad_register \
+  keypad_bounce_short keypad_bounce_then_hold keypad_two_keys keypad_register keypad_discard \
   keypad_default_div display_timing display_write_boundary display_codes \
   display_default_div reset_in_operation random_start_amber random_start_birch \
   random_start_cedar

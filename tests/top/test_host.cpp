@@ -120,10 +120,11 @@ PCALC_TOP_TEST(wishbone_err_cases) {
   h.expect_eq("irq_o kept high (IRQ_EN, halted)", 1, h.dut().irq_o);
 
   // While running: program-store write and read, register-file write refused; reads fine.
-  // START clears the causes; KEY_OVERRUN, the key and IRQ_EN stay.
+  // START clears the causes and drops the unread key (KEY_AVAIL 0); KEY_OVERRUN, the key's
+  // code and IRQ_EN stay.
   h.start(0, true);
   const uint32_t running_csr = h.csr();
-  h.expect_eq("CSR after START (running, no cause)", CSR_RUNNING | CSR_IRQ_EN | CSR_KEY_OVERRUN | CSR_KEY_AVAIL |
+  h.expect_eq("CSR after START (running, no cause)", CSR_RUNNING | CSR_IRQ_EN | CSR_KEY_OVERRUN |
                                                          (KEY_CODE_POS0 << CSR_KEY_CODE_LSB),
               running_csr & ~(CSR_PC_MASK | CSR_FLAG_C | CSR_FLAG_Z | CSR_FLAG_N));
   if (h.write(4, 0xFFFFFFFF)) h.fail("program-store write while running acknowledged");
@@ -153,7 +154,7 @@ PCALC_TOP_TEST(wishbone_err_cases) {
   // R7 counts up by R3 = 4 from 8: some whole number of loop passes.
   const uint64_t passes = from_bcd(after.regs[7]) - from_bcd(before.regs[7]);
   if (passes == 0 || passes % from_bcd(before.regs[3]) != 0) h.fail("R7 after the spin: " + hex64(after.regs[7]));
-  h.expect_eq("whole CSR after STOP", CSR_STOPPED | CSR_IRQ_EN | CSR_KEY_OVERRUN | CSR_KEY_AVAIL |
+  h.expect_eq("whole CSR after STOP", CSR_STOPPED | CSR_IRQ_EN | CSR_KEY_OVERRUN |
                                           (KEY_CODE_POS0 << CSR_KEY_CODE_LSB),
               after.csr);
   h.expect_eq("program after refused writes", SPIN, h.read_program(2)[0]);

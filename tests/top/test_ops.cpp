@@ -144,7 +144,11 @@ struct CondCase {
 };
 
 // Runs setup, [gap NOPs], BR cond 6, with the not-taken path writing R6 = 1, taken R6 = 2.
-void run_branch(ModelPair& pair, const CondCase& test, bool want_taken, int gap) {
+// With `continue_from` set, the run is a CONTINUE from the halted PC there (word 7 branches
+// back to 0), not a START: START drops an unread key, so the KEY conditions on a key pressed
+// while halted are tested this way.
+void run_branch(ModelPair& pair, const CondCase& test, bool want_taken, int gap,
+                int continue_from = -1) {
   Harness& h = pair.h;
   const uint32_t setup = want_taken ? test.setup_true : test.setup_false;
   std::vector<uint32_t> program = {setup};
@@ -154,12 +158,18 @@ void run_branch(ModelPair& pair, const CondCase& test, bool want_taken, int gap)
   program.push_back(encode(OP_LDI, 6, 0, CNT_NONE, NEXT_HALT, COND_ALWAYS, 1));
   program.push_back(encode(OP_NOP, 0, 0, CNT_NONE, NEXT_HALT));
   program.push_back(encode(OP_LDI, 6, 0, CNT_NONE, NEXT_HALT, COND_ALWAYS, 2));
+  program.push_back(encode(OP_NOP, 0, 0, CNT_NONE, NEXT_BR, COND_ALWAYS, 0));
   const std::string what = "cond " + std::to_string(test.cond) + (want_taken ? " taken" : " not taken") +
                            " gap " + std::to_string(gap);
   load_operands(pair, all_nines(h.digits()), 0, 2);
   pair.put_reg(4, 2);
   pair.put_program(program);
-  pair.start(0, what);
+  if (continue_from < 0) {
+    pair.start(0, what);
+  } else {
+    h.expect_eq(what + ": PC before CONTINUE", static_cast<uint64_t>(continue_from), h.csr() & CSR_PC_MASK);
+    pair.cont(what);
+  }
   h.expect_eq(what + ": R6 (typed: 2 taken, 1 not)", want_taken ? 2 : 1, h.read_reg(6));
   h.expect_eq(what + ": PC after HALT", want_taken ? 7 : 5, h.csr() & CSR_PC_MASK);
 }
@@ -191,7 +201,9 @@ PCALC_TOP_TEST(every_branch_condition) {
       if (test.cond != COND_ALWAYS) run_branch(pair, test, false, gap);
     }
   }
-  // No key has been pressed: KEY is false, NKEY true. Then press position 0 (code 1).
+  // No key has been pressed: KEY is false, NKEY true. Then press position 0 (code 1) at the
+  // halted sequencer, PC 7 after the NKEY run; from there CONTINUE runs each program again
+  // (word 7 branches to 0), as a START would drop the key.
   run_branch(pair, {COND_KEY, nonzero, nonzero, CNT_NONE}, false, 0);
   run_branch(pair, {COND_NKEY, nonzero, nonzero, CNT_NONE}, true, 0);
   // Key position 0 is row 0, column 0: pull column 0 low while row 0 is driven.
@@ -206,13 +218,17 @@ PCALC_TOP_TEST(every_branch_condition) {
   pair.m.key_arrive(1);
   h.expect_eq("CSR KEY_AVAIL and KEY_CODE", CSR_KEY_AVAIL | (1u << CSR_KEY_CODE_LSB),
               h.csr() & (CSR_KEY_AVAIL | (0xFu << CSR_KEY_CODE_LSB)));
-  run_branch(pair, {COND_KEY, nonzero, nonzero, CNT_NONE}, true, 0);
-  run_branch(pair, {COND_NKEY, nonzero, nonzero, CNT_NONE}, false, 0);
-  // KEY takes the key as two decimal digits; the KEY condition right after sees none.
+  run_branch(pair, {COND_KEY, nonzero, nonzero, CNT_NONE}, true, 0, 7);
+  run_branch(pair, {COND_NKEY, nonzero, nonzero, CNT_NONE}, false, 0, 7);
+  // KEY takes the key as two decimal digits; the KEY condition right after sees none. Run by
+  // CONTINUE from PC 5 (word 5 branches to 0), so the key is still there to take.
   pair.put_program({encode(OP_KEY, 5, 0), encode(OP_NOP, 0, 0, CNT_NONE, NEXT_BR, COND_KEY, 3),
                     encode(OP_LDI, 6, 0, CNT_NONE, NEXT_HALT, COND_ALWAYS, 1),
-                    encode(OP_LDI, 6, 0, CNT_NONE, NEXT_HALT, COND_ALWAYS, 2)});
-  pair.start(0, "KEY operation");
+                    encode(OP_LDI, 6, 0, CNT_NONE, NEXT_HALT, COND_ALWAYS, 2), encode(OP_NOP, 0, 0),
+                    encode(OP_NOP, 0, 0, CNT_NONE, NEXT_BR, COND_ALWAYS, 0)});
+  h.expect_eq("KEY operation: PC before CONTINUE", 5, h.csr() & CSR_PC_MASK);
+  h.expect_eq("KEY operation: KEY_AVAIL before CONTINUE", CSR_KEY_AVAIL, h.csr() & CSR_KEY_AVAIL);
+  pair.cont("KEY operation");
   h.expect_eq("KEY operation: R5 = key code 1", 1, h.read_reg(5));
   h.expect_eq("KEY operation: KEY condition after it not taken", 1, h.read_reg(6));
   h.expect_eq("KEY operation: KEY_AVAIL cleared", 0, h.csr() & CSR_KEY_AVAIL);
