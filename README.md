@@ -47,8 +47,11 @@ circuits*; they are not part of this repository.
   and 16 (SCAN_DIV 40: two and three scan ticks); a SCAN_DIV 3686 build at DIGITS 12
   runs two directed sequences (21 keys) at the real scan rate, worst one tick. A bound
   checker in every top-level build follows each key the keypad raises to the one KEY
-  instruction that takes it (or to START's discard of a key accepted while halted), and
-  fails on a key taken twice, lost, or taken without being raised. The shipped programs'
+  instruction that takes it (or to START's accepting edge, which drops a key accepted
+  while halted), and fails on a key taken twice, lost, or taken without being raised. A
+  key accepted at each offset from 2 clocks before to 3 after START's accepting edge is
+  dropped when it comes before the edge and processed from the edge on, after a STOP, after
+  a DIV_ZERO halt and over an unread key (`make test-top`). The shipped programs'
   TRAP PCs and return-stack depths of `doc/ucode.rst` are checked by a test.
 - Each display digit is lit for exactly SCAN_DIV clocks, and a press held past 61 ticks
   gives exactly one key (`make test-scan` prints the measured figures).
@@ -58,9 +61,11 @@ circuits*; they are not part of this repository.
   clock after it (a pending program-store read is cancelled).
 - `make coverage-calc`: 100% of the RTL's Verilator line and branch points (525 lines, 134
   branches, no point excluded; the package, interfaces, prefix tree and top level have no
-  points) and all 90 cover points of the test plan.
-- `make formal-calc`: 100 unbounded SymbiYosys proofs: control properties of the
-  Wishbone slave (cycle abort included), sequencer, keypad, display and scan tick; the
+  points) and all 93 cover points of the test plan.
+- `make formal-calc`: 104 unbounded SymbiYosys proofs: control properties of the
+  Wishbone slave (cycle abort included, and START's key drop exactly at an accepted
+  START), sequencer, keypad (KEY_AVAIL falls only at a take, START's drop or reset),
+  display and scan tick; the
   arithmetic unit's equivalence with a ripple-carry reference written from the listings,
   at DIGITS 3 and 16; the execute stage and register file's operand forwarding and host
   writes at DIGITS 3, 4 and 12; run control (the sequencer with the Wishbone slave's
@@ -147,14 +152,23 @@ not yet released and is covered by lint, test and elab only. `make pnr-<block>` 
   happen: a pulse numbered past the last position, an interval below MIN_INTERVAL, or
   MAX_INTERVAL clocks without a pulse, besides the count at the reset pulse; a line cut
   off in PRINT has every hammer off two clocks after the fault, never reports LINE_DONE,
-  and is struck again whole from the reset pulse that resynchronizes, so queued lines keep
-  their order. A QUEUE in a clock in which the sequencer stops is refused. `make
+  and is struck again whole from the first reset pulse that closes a counted,
+  interval-checked revolution after resynchronizing, so queued lines keep their order. No
+  line struck from a wrongly numbered or extra timing pulse reports LINE_DONE (one fault
+  in an interval): a line ends only once MIN_INTERVAL clocks have passed since its last
+  timing pulse, printing starts only from such a counted revolution (never from the reset
+  pulse that synchronizes), and START is refused while MAX_INTERVAL >= 2 x MIN_INTERVAL,
+  the reset values included. A QUEUE in a clock in which the sequencer stops is refused.
+  `make
   test-drum` checks every clock against a drum plant and a model at COLUMNS 1, 16 and 24,
   places each fault kind at the start, middle and end of a line, and prints 300 random
-  lines per seed with queues, STOPs, restarts and faults. Measured: one line per
+  lines per seed with queues, STOPs, restarts and faults; four directed cases strike a
+  line from a missing mark with the interval checks off (now refused at START), from an
+  extra pulse, from a spurious first reset pulse and from a motor start just before the
+  reset pulse with mark 0 missing, and see no LINE_DONE for it. Measured: one line per
   revolution (1.00) when the feed fits before the next reset pulse, 0.50 when it is one
   clock longer.
-- `make coverage-drum`: 100% of lines (420) and branches (148), all 102 cover points.
+- `make coverage-drum`: 100% of lines (423) and branches (148), all 107 cover points.
 - `make formal-drum`: 14 unbounded proofs (abc pdr) on the whole top at COLUMNS 4: busy
   timers never above MAX_SIMUL, every pulse exactly ON_TIME and DELAY after its edge,
   no hammer outside PRINT, every output 0 after a stall, STOP or reset, no queued line
@@ -279,9 +293,7 @@ pundit_calc:
   the unit's own write ports (their values are the simulation tests') and runs at DIGITS
   3, 4 and 12. The tick is a free input in the proofs of the units it feeds.
 - The calculator is tested at DIGITS 3, 12 and 16 at SCAN_DIV 40, and at the default
-  SCAN_DIV 3686 only at DIGITS 12 with two short directed sequences (21 keys). A key
-  accepted in the two clocks between START and the program's first KEY is discarded; the
-  key-take checker allows it and no test reaches it.
+  SCAN_DIV 3686 only at DIGITS 12 with two short directed sequences (21 keys).
 - The divide meets its budget with no cycle to spare at every DIGITS (200 of 200 at 16).
 - The keypad plant is ideal: ghost keys of the switch matrix and synchronizer
   metastability are not modelled.
@@ -317,13 +329,27 @@ Companion blocks:
   count the `if` branch of `count_next` in `pkam_regs.sv`, which is reached (98.9%).
 - pundit_kam: the layout of the RTL with the read register has no figures yet (`make
   pnr-kam` had not finished routing).
-- pundit_drum: with the interval checks on, a timing mark missing just before the reset
-  pulse gives two SYNC faults (LONG, then LONG again right after resynchronization), and
-  an extra pulse just before it EXTRA then SHORT, so the cut line is struck one revolution
-  later. An extra pulse in the second part of an interval is caught only at the next real
-  pulse, and a hammer whose DELAY ended before that may have struck part of a wrong
-  character (the chapter's stated limit). The fault-placement cover points use bench-side
-  copies of the scheduler and gap counter built from the chapter.
+- pundit_drum: a timing mark missing just before the reset pulse gives two SYNC faults
+  (LONG, then LONG again right after resynchronization), and an extra pulse just before it
+  EXTRA then SHORT, so the cut line is struck one revolution later. An extra pulse in the
+  second part of an interval is caught only at the next real pulse, and a hammer whose
+  DELAY ended before that may have struck part of a wrong character (the chapter's stated
+  limit); the line is then cut off and struck again, never reported done. The
+  fault-placement cover points use bench-side copies of the scheduler and gap counter
+  built from the chapter.
+- pundit_drum: the guarantee that no line struck from a wrongly numbered or extra pulse
+  reports LINE_DONE is for one fault in an interval. Two can cancel: an extra pulse in a
+  missing mark's place, or, with MAX_INTERVAL near 2 x MIN_INTERVAL, a missing mark next
+  to one early by more than the drum's tolerance (found by the random test at MAX_INTERVAL
+  = 2 x MIN_INTERVAL - 1, where its runs now place only faults that keep the numbering);
+  the worked example's pair finds the second.
+- pundit_drum, changes from 1.0 that cost time or need the host: a line now ends no earlier
+  than MIN_INTERVAL after its last timing pulse, so the feed fits before the next reset
+  pulse less often (in the throughput test the longest feed that keeps one line per
+  revolution went from 193 to 183 clocks); a line cut off by a fault is struck again one
+  revolution later than in 1.0, and the first line after the motor starts waits for a
+  revolution begun at speed; START is refused until the host writes MIN_INTERVAL and
+  MAX_INTERVAL with MAX_INTERVAL < 2 x MIN_INTERVAL (the reset values are refused).
 - pundit_boot: not released: no coverage, proofs, mutants, layout figures or gate-level
   target yet. In quad mode CS_HIGH must cover the part's output-disable time plus the
   board round trip (the chapter says how to choose it; the block does not check it).
