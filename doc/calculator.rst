@@ -92,11 +92,12 @@ ERROR       a result did not fit; the display shows the error pattern
 =========== ==================================================================
 
 START and the clear key set ACC = 0, B = 0, OP = none, mode FIRST, and show ``0``. START
-also discards a key accepted while the program was not running (the key register's
-unread key), so keys pressed at a halted calculator do nothing. The discard is the key
-register's own, at START's accepting edge (chapter *Keypad, display and scan tick*): a key
-accepted at an earlier edge is dropped; one accepted at that same edge or at any later
-one is kept and processed like every key pressed while the program runs.
+also discards the key register's unread key (one accepted while the program was not
+running, or left unread when it stopped), so keys pressed at a halted calculator do
+nothing. The discard is the key register's own, at START's accepting edge (chapter *Keypad,
+display and scan tick*): a key accepted at an earlier edge is dropped; one accepted at that
+same edge or at any later one is kept and processed like every key pressed while the
+program runs.
 
 Key rules
 ---------

@@ -53,15 +53,26 @@ mark; both are asynchronous.
   one): a pulse numbered past POSITIONS - 1, an interval shorter than MIN_INTERVAL, or
   MAX_INTERVAL clocks without a pulse. A printing line is then cut off within two clocks
   and struck again whole from the first reset pulse that closes a counted, fully checked
-  revolution; it never reports LINE_DONE. A line ends (LINE_DONE, feed) only when no check can any longer
-  show a pulse it was struck from to be extra or wrongly numbered, printing starts only
-  from a reset pulse whose revolution was counted whole, and the block runs only with
-  interval checks that find every missing and extra pulse (START is refused otherwise), so
-  no line struck from a wrongly numbered or extra pulse reports LINE_DONE. That holds for
-  one fault in an interval. Two in one interval can cancel: an extra pulse where a mark is
-  missing, or, with MAX_INTERVAL near 2 * MIN_INTERVAL, a missing mark followed by one early
-  by more than the drum's tolerance, give intervals that pass both checks; the pair of the
-  worked example below still finds the second.
+  revolution; the cut attempt never reports LINE_DONE.
+* A line ends (LINE_DONE, feed) only when no check can any longer show a pulse it was
+  struck from to be extra or wrongly numbered, printing starts only from a reset pulse
+  whose revolution was counted whole with every interval checked, and the block runs only
+  with interval checks that find every missing and extra pulse (START is refused
+  otherwise), so no attempt struck from a wrongly numbered or extra pulse reports
+  LINE_DONE. That holds for one fault in an interval. Two in one interval can cancel: an
+  extra pulse where a mark is missing, or, with MAX_INTERVAL near 2 * MIN_INTERVAL, a
+  missing mark followed by one early by more than the drum's tolerance, give intervals
+  that pass both checks; the pair of the worked example below still finds the second. A
+  reset sensor that has moved for good (one position early on every revolution) is found
+  once, as COUNT, and then numbers every revolution alike, wrongly: no count can tell it
+  from a correct one.
+* The cut attempt's strikes stay on the paper under the re-strike: an extra pulse that
+  passes its own check, or a late one that passes the LONG check, fires its hammer before
+  the next pulse can show it, so a character of the cut attempt may be struck off its
+  place (by up to MAX_INTERVAL - MIN_INTERVAL clocks of drum travel). The LINE_DONE that
+  follows says the re-strike is whole and right, not that the paper line is clean: a host
+  that must not deliver such a line treats a SYNC between its QUEUE and its LINE_DONE as a
+  spoilt line.
 
 One revolution
 --------------
@@ -112,7 +123,8 @@ Block diagram
                                │   pulse timers ─► hammer_o                     │  │  │
                                ▼        ▲                                       │  │  │
                           pdrum_track ──┘ track_if: tp_event, tp_pos            │  │  │
-                          position, ───── track_if: rev_start, sync_err ────────┘  │  │
+                          position, ───── track_if: rev_start, sync_err, ───────┘  │  │
+                          revolution,     short_window                             │  │
                           count,    ───── track_if: stall ─────────────────────────┘  │
                           intervals,◄──── track_if: motor_on, at_speed ───────────────┘
                           stall

@@ -51,10 +51,10 @@ register changes at the same edge. The key register takes the code and sets KEY_
 KEY_AVAIL was already set, KEY_OVERRUN is set too (sticky until the host clears it). A KEY
 operation takes the key (clears KEY_AVAIL); a key accepted in the same clock as a take
 stays available and is no overrun. The host's START clears KEY_AVAIL at its accepting edge
-too, so the key accepted while the program was not running is dropped there; a key accepted
-at that same edge replaces it, stays available and is no overrun, as at a take. KEY_OVERRUN
-and the code are left as they are. A new overrun in the same clock as the host's clear of
-KEY_OVERRUN wins, so none is lost.
+too, so a key left unread while the program was not running is dropped there; a key
+accepted at that same edge replaces it, stays available and is no overrun, as at a take.
+KEY_OVERRUN and the code are left as they are. A new overrun in the same clock as the
+host's clear of KEY_OVERRUN wins, so none is lost.
 
 Display
 -------

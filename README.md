@@ -342,7 +342,13 @@ Companion blocks:
   missing mark's place, or, with MAX_INTERVAL near 2 x MIN_INTERVAL, a missing mark next
   to one early by more than the drum's tolerance (found by the random test at MAX_INTERVAL
   = 2 x MIN_INTERVAL - 1, where its runs now place only faults that keep the numbering);
-  the worked example's pair finds the second.
+  the worked example's pair finds the second. A reset sensor moved for good (one position
+  early on every revolution) is found once (COUNT) and then numbers every revolution
+  alike, wrongly. A cut attempt's strikes stay on the paper under the re-strike, and one
+  from an extra or late pulse that passed its own check may be off its character (by up
+  to MAX_INTERVAL - MIN_INTERVAL clocks of travel); LINE_DONE then vouches for the
+  re-strike only, so a host that must not deliver such a line treats a SYNC between QUEUE
+  and LINE_DONE as a spoilt line (the block has no per-line flag for it).
 - pundit_drum, changes from 1.0 that cost time or need the host: a line now ends no earlier
   than MIN_INTERVAL after its last timing pulse, so the feed fits before the next reset
   pulse less often (in the throughput test the longest feed that keeps one line per
