@@ -154,7 +154,7 @@ def synth_cells(report_dir, design):
     except OSError as error:
         raise Missing("%s unreadable (%s)" % (path, error))
     top = text.find("=== %s ===" % design)
-    match = re.compile(r"^\s+(\d+)\s+[-0-9.]+\s+cells$", re.M).search(text, max(top, 0))
+    match = re.compile(r"^\s+(\d+)\s+[-+0-9.eE]+\s+cells$", re.M).search(text, max(top, 0))
     if top < 0 or not match:
         raise Missing("no cell count of %s in %s" % (design, path))
     return int(match.group(1))
