@@ -2092,14 +2092,14 @@ colour to X and feed X + 1 .. X + FEED_TIME with X = max(X0, E + MIN_INTERVAL),
 LINE_DONE and ``irq_o``; then STOP, and every drum output 0 the clock after its ACK. It
 prints ``PASS gls-drum`` or ``FAIL gls-drum: ...``.
 
-``make gls-drum`` has not been run on a netlist of this revision's RTL (no ``make
-pnr-drum`` run of it yet). The testbench was run in Icarus 13 on a Yosys generic netlist of
-this revision's RTL at COLUMNS = 24 (``read_slang``, ``synth -flatten``, ``write_verilog``;
-no standard cells), from X: PASS (reset_known, registers, start_refused, line, stop,
-control_known), 23 columns struck in 2 revolutions, the last hammer off in clock 832 and the
-line end 26 clocks later (E + MIN_INTERVAL). The previous revision's testbench fails on that
-netlist (motor, colour and every strike), and this one fails on such a netlist of the
-previous RTL (START accepted with the reset pair).
+``make gls-drum`` on the synthesized netlist (``1_2_yosys.v``, COLUMNS = 24, 11,012 cells)
+of the ``make pnr-drum`` run below, this revision's RTL: PASS (reset_known, registers,
+start_refused, line, stop, control_known), 23 columns struck in 2 revolutions, the last
+hammer off in clock 832 and the line end in clock 858 (E + MIN_INTERVAL). Before that run
+the testbench was run in Icarus 13 on a Yosys generic netlist of the same RTL (``read_slang``,
+``synth -flatten``, ``write_verilog``; no standard cells), with the same figures; the
+previous revision's testbench fails on that netlist (motor, colour and every strike), and
+this one fails on such a netlist of the previous RTL (START accepted with the reset pair).
 
 
 Physical
@@ -2132,22 +2132,30 @@ after a ``tp`` or with the motor off), so ``stall``, the QUEUE refusal and the f
 are a few gates on flops. Behaviour is exactly as in *Position tracker*: the settings never
 change while the motor is on or in the clock before it starts.
 
-One run of ``make pnr-drum`` on the version 1.0 RTL (its reports and logs) gave:
+One run of ``make pnr-drum`` on this revision's RTL, under the port ``-min`` delays above,
+to the end; its verdict: ``pnr-drum: setup WC +784.7 ps, hold BC +19.8 ps, DRC 0, unrouted
+nets 0 of 10696, cells 11012 synthesized, 11371 laid out``, ``PASS pnr-drum``. The slacks
+are the worst over both corners. From its reports and logs:
 
 =============================== ==========================================================
 figure                          result
 =============================== ==========================================================
-setup, WC                       worst slack +801.8 ps, TNS 0; worst path: a timer's state
-                                through the busy count, the cap and the pick to another
-                                timer's counter (``u_sched.g_timer[15]`` to
-                                ``g_timer[11].count_q``)
-hold, BC                        worst slack +45.6 ps, TNS 0
-router DRC violations           0 after detailed routing (and no antenna violation)
-cells                           10,958 (taps and buffers included, fill cells not; 1,280
-                                flops), 1,439 um2 on a 4,083 um2 die
+setup                           worst slack +784.7 ps (WC), TNS 0, minimum period
+                                1715.3 ps; worst path: a timer's state through the busy
+                                count, the cap and the pick to another timer's counter
+                                (``u_sched.g_timer[15]`` to ``g_timer[9].count_q``)
+hold                            worst slack +19.8 ps (BC), TNS 0; worst path from the port
+                                ``wb_adr_i[11]`` (0 ps earliest arrival) to an ATTR flop
+                                (``u_lbuf.bank.red[1]``); 386 hold buffers inserted at the
+                                clock tree stage
+router DRC violations           0 after the last of 6 iterations; no antenna violation
+cells                           11,012 after synthesis; 11,371 laid out (taps and buffers
+                                included, fill cells not; 1,281 flops), 1,476 um2 on a
+                                4,099 um2 die, 41% of the core
 slew, capacitance, fanout       no violation
 =============================== ==========================================================
 
-The previous revision (before the interval checks) gave +836 ps, +46 ps and 10,475 cells.
-That run's synthesized netlist passes ``make gls-drum`` (*Gate level* under
-*Verification*).
+The 1.0 release's run, before the port ``-min`` delays and the line-end and START rules,
+gave +801.8 ps, +45.6 ps and 10,958 cells; the revision before the interval checks +836 ps,
++46 ps and 10,475 cells. This run's synthesized netlist passes ``make gls-drum`` (*Gate
+level* under *Verification*).

@@ -176,9 +176,11 @@ not yet released and is covered by lint, test and elab only. `make pnr-<block>` 
 - `make mutants-drum`: 30 faults: 26 killed, 2 proved equivalent with eqy, 2 waived with
   their reasons in `tests/drum/mutants.tsv`.
 - `make gls-drum`: the synthesized COLUMNS 24 netlist from X in Icarus: every hammer,
-  motor, colour and feed output 0 out of reset, a line struck on the chapter's clocks.
-- `make pnr-drum` at COLUMNS 24: +801.8 ps setup (WC), +45.6 ps hold (BC), 0 DRC, 10,958
-  cells, every net routed; the netlist of that run passes `make gls-drum`.
+  motor, colour and feed output 0 out of reset, START refused with the reset interval
+  pair, a line struck on the chapter's clocks and ended at E + MIN_INTERVAL.
+- `make pnr-drum` at COLUMNS 24 on this RTL: +784.7 ps setup (WC), +19.8 ps hold (BC), 0
+  DRC, every net routed (10,696), 11,012 cells synthesized and 11,371 laid out; the netlist
+  of that run passes `make gls-drum`.
 
 ### pundit_vfd 1.0 (`doc/vfd.rst`)
 
