@@ -1,7 +1,7 @@
 // Drum plant: a print drum turning at a programmable speed under motor_o, with spin-up and
 // coast, timing and reset marks read by sensors with jitter, bounce and glitches, a jam that
-// stops it, missing, extra, early and late timing marks and missing or spurious reset marks at
-// chosen places, and a record of every hammer pulse with the drum position under it.
+// stops it, missing, extra, early and late timing marks and missing, spurious, early or late
+// reset marks at chosen places, and a record of every hammer pulse with the drum position.
 #pragma once
 #include <cstdint>
 #include <map>
@@ -59,6 +59,12 @@ class DrumPlant {
   void extra_mark(double absolute_angle) { extra_.insert(absolute_angle); }
   // A spurious reset mark starting at `absolute_angle`, as long as a real one.
   void extra_reset(double absolute_angle) { extra_reset_.insert(absolute_angle); }
+  // One revolution's reset mark moved by `offset` marks (negative: early): the sensor shifted
+  // for that revolution alone, a transient fault.
+  void move_reset(int64_t revolution, double offset) {
+    missing_reset_.insert(revolution);
+    extra_reset_.insert(static_cast<double>(revolution) * config_.marks - config_.rp_lead + offset);
+  }
   // An early (negative) or late (positive) mark: moved by `offset` marks, |offset| < 1.
   void shift_mark(int64_t absolute_mark, double offset) { shift_[absolute_mark] = offset; }
   void clear_faults() {
