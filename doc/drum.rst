@@ -1,4 +1,4 @@
-pundit_drum 1.0: print-drum timing sequencer
+pundit_drum 1.1: print-drum timing sequencer
 ============================================
 
 ``pundit_drum`` drives the print mechanism of a printing calculator: a drum that turns
@@ -10,7 +10,10 @@ under it, pulses the feed and takes the next line on the next revolution. It is 
 companion block of pundit_calc and follows the family's conventions (see *Companion
 blocks: shared conventions and cells*). Its files are under ``rtl/drum/``, listed in
 ``rtl/drum/files.f``; the package ``pdrum_pkg`` holds every constant named here. This
-chapter is version 1.0 of the block, its release: the verification and physical sections
+chapter is version 1.1 of the block: version 1.0 with a line reported done only when no
+check can still show a pulse it was struck from to be extra or wrongly numbered, printing
+started only from a counted, fully checked revolution, and START refused with interval
+checks that could miss a pulse (*The mechanism*). The verification and physical sections
 give what was run on it.
 
 The mechanism
@@ -1670,7 +1673,8 @@ of 107 cover points hit.
 * **Drum plant** (``drum_plant``): a drum turning under ``motor_o`` at a programmable period
   per mark, with spin-up and coast, a fixed per-mark jitter, chatter after each sensor edge,
   forced glitches and gaps (on either sensor), a jam, missing, extra, early and late timing
-  marks, missing and spurious reset marks, and a drum that turns with the motor off. It
+  marks, missing and spurious reset marks, one revolution's reset mark moved early or late,
+  and a drum that turns with the motor off. It
   records every hammer pulse with the drum angle at its
   first clock and the character under the hammer; the strike offset of the mechanism is set
   from N and DELAY, so a strike is on its character only if it lands at c + N + 1 + DELAY.
@@ -1831,6 +1835,20 @@ of 107 cover points hit.
        checked on the plant (each PRINT column once, on its character, ON_TIME long, at
        c + N + 1 + DELAY) except lines that ended while the drum was jammed; prints the
        lines, queues, faults, cut-offs, stops, stalls, resets and runs
+   * - random_single_faults
+     - three named seeds (cam, pawl, detent), each until 300 lines have ended with LINE_DONE,
+       with one plant fault at a time, at least 3, 1.5 or 1.05 revolutions (by seed) after
+       the last: a missing, extra (anywhere in the interval), early or late timing mark, or a
+       spurious, missing, early or late reset pulse (one revolution's reset pulse moved by
+       0.1 .. 1.6 marks); settings and drum drawn per run as for random_lines, the runs taking
+       in turn the worked interval pair, the widest pair START takes, and that pair with
+       STALL_TIME at or below MAX_INTERVAL (above every real interval); STOPs and STARTs;
+       every output compared with the model in every clock; the attempt that reports
+       LINE_DONE (the strikes after its line start) checked on the plant as in random_lines;
+       every line cut by a SYNC fault followed to a new line start and the LINE_DONE of the
+       same bank and entries, or to a stop that abandons it; a cut attempt's strikes within
+       MAX_INTERVAL - MIN_INTERVAL clocks of drum travel of their characters; prints lines and
+       runs per pair, faults per kind, SYNC faults per kind, cuts, re-strikes, stalls and stops
 
 .. list-table:: bound checkers (``tests/drum/checkers/``, ``tests/common/checkers/``)
    :header-rows: 1
@@ -1866,7 +1884,7 @@ of 107 cover points hit.
    * - pdrum_cover_points
      - no assertion: the cover points of *Cover points* as labelled cover properties
 
-Measured by one run of ``make test-drum`` on this revision's RTL (96 PASS, 0 FAIL: 32 tests
+Measured by one run of ``make test-drum`` on this revision's RTL (99 PASS, 0 FAIL: 33 tests
 at each of COLUMNS 1, 16 and 24, ``filter_fields`` of *Mutants* included), the same at
 every COLUMNS, from the tests' PASS lines:
 
@@ -2021,7 +2039,7 @@ The twins, ``tests/drum/checkers/pdrum_formal_twins.sv`` bound by
 ``pdrum_formal_twins_bind.sv``, state every property again as a concurrent assertion
 (``|->``, ``|=>``, ``$past``, ``$fell``; none uses ``or``, ``within`` or ``[->N]``), with
 the same history registers, at every COLUMNS of ``make test-drum``; they also assert the
-classic-master assumption on the bench's bus model. ``make test-drum`` with them: 96 PASS,
+classic-master assumption on the bench's bus model. ``make test-drum`` with them: 99 PASS,
 0 FAIL.
 
 Mutants

@@ -1,17 +1,19 @@
-pundit-calc specification, version 1.0
+pundit-calc specification, version 1.1
 ======================================
 
 pundit-calc is the logic die of a desk or handheld calculator: a BCD adder/subtractor with
 digit-level carry lookahead, a micro-programmed sequencer whose programs do multiply and
 divide, an eight-word register file, a 4x4 keypad scanner, a four-digit seven-segment
 display scanner and a 32-bit Wishbone B4 classic host port. One clock (400 MHz on ASAP7),
-one synchronous active-high reset. Version 1.0 is the release of that block, pundit_calc,
-with its shipped micro-programs. The chapters after *Verification* describe the companion
-blocks of the same family, each usable alone: the normalizer pundit_norm, the display
-driver pundit_vfd and the print-drum sequencer pundit_drum, released as version 1.0; the
-keep-alive memory pundit_kam, through every release check but the layout of its current
-RTL; and the SPI flash boot loader pundit_boot, not yet released, which fills and
-starts the family's blocks from a serial NOR flash so the die runs with no host.
+one synchronous active-high reset. Version 1.1 is the release of that block, pundit_calc,
+with its shipped micro-programs: version 1.0 with START's drop of an unread key made in the
+key register at START's accepting edge, so no key pressed just after START is lost. The
+chapters after *Verification* describe the companion blocks of the same family, each usable
+alone: the normalizer pundit_norm and the display driver pundit_vfd, released as version
+1.0, and the print-drum sequencer pundit_drum, released as version 1.1; the keep-alive
+memory pundit_kam, through every release check but the layout of its current RTL; and the
+SPI flash boot loader pundit_boot, not yet released, which fills and starts the family's
+blocks from a serial NOR flash so the die runs with no host.
 
 The reference documents are the *VHDL circuit listings: adder, multiplier, divider,
 keyboard scan and display circuits* (sections 5-1 adder/subtractor, 5-2 multiplier, 5-3

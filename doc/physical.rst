@@ -156,6 +156,20 @@ What has been run
   of rs, the DC_RS0 zero test and the next-PC select. The worst hold path is in the
   keypad column synchronizer at the fast corner (second run) and the PC register to the
   macro (first run).
+* ``make pnr`` a fourth time, on the RTL with START's key drop in the key register and
+  under the port ``-min`` delays, on a clean copy of the repository; its verdict: ``pnr:
+  setup WC +454.8 ps, hold BC +2.2 ps, DRC 0, unrouted nets 0 of 11801, cells 11766
+  synthesized, 12567 laid out``, ``PASS pnr``. The slacks are the worst over both corners.
+  From its reports: minimum period 2045.2 ps (489 MHz); the worst setup path (WC) starts
+  at the execute stage's operation register (``u_exec.x_op_q[4]``) and ends at the
+  program-store macro, through the flags, the D instruction's condition and the next-PC
+  select to the RAM address; the worst hold path (BC) is the one the ``-min`` delays
+  expose, ``wb_we_i`` (0 ps earliest arrival) to the macro's ``we_in`` pin (hold 50 ps),
+  met by +2.2 ps after the flow's hold repair (548 hold buffers inserted at the clock tree
+  stage). 857 flops; 1,418 um^2 of standard cells at 34% of the core; 0 router DRC
+  violations after the last of 5 iterations, no antenna violation, no slew, capacitance
+  or fanout violation. The earlier runs' hold figures came from port delays whose earliest
+  arrival was also 500 ps, which no port path could fail.
 * Not yet run: a layout at DIGITS = 3 or 12.
 
 Gate-level simulation
@@ -220,6 +234,9 @@ beyond their reset values, and runs one micro-program at one width.
 
 What has been run:
 
+* ``make gls`` on the synthesized netlist (11,766 cells) of the fourth ``make pnr`` run,
+  the current RTL: every check passes; the multiplies took 165, 95 and 26 clocks with
+  RUNNING high against the limit of 168.
 * ``make gls`` on the synthesized netlist (11,851 cells) of the third ``make pnr`` run,
   the released RTL: every check passes. The multiplies (the standalone image, CALL and
   HALT included) took 165, 95 and 26 clocks with RUNNING high against the limit of 168.

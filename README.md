@@ -3,16 +3,16 @@
 A family of logic blocks for old desk, handheld and printing calculators, in synthesizable
 SystemVerilog on ASAP7 at one 400 MHz clock.
 
-- **pundit_calc, version 1.0**: a replacement logic die. A BCD adder/subtractor with
+- **pundit_calc, version 1.1**: a replacement logic die. A BCD adder/subtractor with
   digit-level carry lookahead, a micro-programmed sequencer (256-word store, one
   instruction issued per clock, branches on carry, zero and sign with no bubble), an
   eight-word register file, a 4x4 keypad scanner with debounce, a four-digit
   seven-segment display scanner, a 32-bit Wishbone B4 classic host port, and the shipped
   micro-programs: multiply, divide and the calculator itself.
 - Companion blocks, each usable alone with its own top, file list, chapter, tests and
-  flow settings. Released, version 1.0: **pundit_norm** (decimal scientific-notation
-  normalizer with rounding) and **pundit_vfd** (vacuum-fluorescent grid and anode
-  driver) and **pundit_drum** (print-drum timing sequencer). Through every release check
+  flow settings. Released: **pundit_norm** 1.0 (decimal scientific-notation
+  normalizer with rounding), **pundit_vfd** 1.0 (vacuum-fluorescent grid and anode
+  driver) and **pundit_drum** 1.1 (print-drum timing sequencer). Through every release check
   but the layout of its current RTL: **pundit_kam** (keep-alive constant memory with
   power-on clear and SEC-DED). Not yet released: **pundit_boot** (SPI
   NOR flash boot loader and flash controller, so the die runs with no host).
@@ -22,7 +22,7 @@ per companion block and `doc/family.rst` for what they share. The reference docu
 cites are the *VHDL circuit listings: adder, multiplier, divider, keyboard scan and display
 circuits*; they are not part of this repository.
 
-## pundit_calc 1.0: what the release contains and what works
+## pundit_calc 1.1: what the release contains and what works
 
 - `pundit_calc` builds at DIGITS 3, 12 and 16 with every unit driving its final ports:
   Wishbone slave, program store, sequencer, execute stage with the arithmetic unit,
@@ -79,12 +79,13 @@ circuits*; they are not part of this repository.
 - `make mutants-calc`: 30 one-line RTL faults drawn once across every unit (at least one in
   each), each applied to a copy of the tree: 27 killed by their tests, one proved
   equivalent with eqy, two waived with their reasons in `tests/mutants/mutants.tsv`.
-- `make pnr` (outside the per-landing checks) on the released RTL routes the block at
-  DIGITS = 16 on ASAP7 with 0 DRC violations and positive setup (+540 ps, slow corner)
-  and hold (+46 ps, fast corner) slack at 400 MHz, 11,851 cells; `make gls` (also
-  outside them) runs that run's synthesized netlist in Icarus from X: every control
-  output is known after reset, and multiplies and ERR cases over Wishbone give the
-  expected results (`doc/physical.rst`).
+- `make pnr` (outside the per-landing checks) on this RTL routes the block at DIGITS = 16
+  on ASAP7 at 400 MHz: +454.8 ps setup (WC), +2.2 ps hold (BC; the worst path is
+  `wb_we_i` to the program-store macro's write enable, which the port `-min` delays
+  expose), 0 DRC, every net routed (11,801), 11,766 cells synthesized and 12,567 laid out;
+  `make gls` (also outside them) runs that run's synthesized netlist in Icarus from X:
+  every control output is known after reset, and multiplies and ERR cases over Wishbone
+  give the expected results (`doc/physical.rst`).
 
 ## Companion blocks
 
@@ -144,7 +145,7 @@ not yet released and is covered by lint, test and elab only. `make pnr-<block>` 
   revision was written; the figures of the RTL before the read register were +143 ps
   setup (WC), +50 ps hold (BC), 0 DRC, 27,717 cells.
 
-### pundit_drum 1.0 (`doc/drum.rst`)
+### pundit_drum 1.1 (`doc/drum.rst`)
 
 - Two-bank line buffer, synchronizer and glitch filter on each sensor, position tracker,
   hammer scheduler keeping at most MAX_SIMUL pulse timers busy, exact delay and on-time
@@ -297,6 +298,9 @@ pundit_calc:
 - The calculator is tested at DIGITS 3, 12 and 16 at SCAN_DIV 40, and at the default
   SCAN_DIV 3686 only at DIGITS 12 with two short directed sequences (21 keys).
 - The divide meets its budget with no cycle to spare at every DIGITS (200 of 200 at 16).
+- The port hold check from `wb_we_i` to the program-store macro's write enable is met by
+  2.2 ps in `make pnr` (the flow's hold repair with its default margin); a run with a
+  hold margin set in the flow settings was not tried.
 - The keypad plant is ideal: ghost keys of the switch matrix and synchronizer
   metastability are not modelled.
 
