@@ -69,6 +69,36 @@ Rig standard_rig(double period, uint32_t filter, uint32_t delay, uint32_t on_tim
   return rig;
 }
 
+RandomDrum draw_random_drum(Harness& h, int columns) {
+  RandomDrum drum;
+  Settings& s = drum.settings;
+  s.positions = 4 + static_cast<uint32_t>(h.rng() % 7);
+  const uint32_t period = 40 + static_cast<uint32_t>(h.rng() % 33);
+  s.tp_width = s.rp_width = 2 + static_cast<uint32_t>(h.rng() % 3);
+  s.max_simul = 1 + static_cast<uint32_t>(h.rng() % static_cast<uint64_t>(columns + 2));
+  s.delay = 3 + static_cast<uint32_t>(h.rng() % (2 * period));
+  s.on_time = 1 + static_cast<uint32_t>(h.rng() % period);
+  s.feed_time = 1 + static_cast<uint32_t>(h.rng() % (3 * period));
+  s.spinup_time = 100 + static_cast<uint32_t>(h.rng() % 200);
+  s.stall_time = 12 * period + 200;
+  s.idle_time = 400 + static_cast<uint32_t>(h.rng() % 3000);
+  PlantConfig& p = drum.plant;
+  p.marks = static_cast<int>(s.positions);
+  p.period = period;
+  // Pulses 0.2 marks long leave room for an extra pulse between two marks that the filter
+  // does not merge with either.
+  p.tp_high = 0.2;
+  p.extra_high = 0.15;
+  p.jitter = static_cast<double>(h.rng() % 11) / 10.0;
+  p.bounce_clocks = static_cast<int>(h.rng() % 2);
+  p.strike_offset = strike_offset_for(s, period);
+  const uint32_t jitter = static_cast<uint32_t>(std::ceil(2.0 * p.jitter)) + p.bounce_clocks + 1;
+  set_interval_pair(s, period, 10, jitter);
+  drum.period = period;
+  drum.jitter = jitter;
+  return drum;
+}
+
 std::vector<uint32_t> blank_line(int columns) {
   return std::vector<uint32_t>(static_cast<size_t>(columns), ENTRY_NO_PRINT);
 }

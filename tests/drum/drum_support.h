@@ -45,6 +45,19 @@ double strike_offset_for(const Settings& settings, double period);
 void set_interval_pair(Settings& settings, double nominal, uint32_t tolerance_percent = 10,
                        uint32_t jitter = 4);
 
+// Settings and a drum to match, drawn from the harness's random stream for the random tests:
+// the register fields, the drum's marks, speed, pulse lengths, jitter and bounce, and the
+// interval pair as the chapter works it out (10% speed tolerance, J from the jitter, the
+// bounce and a clock of quantisation). The spin-up is the caller's to draw next from the
+// stream; until then the drum is at full speed at once.
+struct RandomDrum {
+  Settings settings;
+  PlantConfig plant;
+  uint32_t period = 0;  // clocks per mark at full speed
+  uint32_t jitter = 0;  // the interval pair's J, in clocks
+};
+RandomDrum draw_random_drum(Harness& h, int columns);
+
 // Lines: one entry word per column.
 std::vector<uint32_t> blank_line(int columns);
 std::vector<uint32_t> spread_line(int columns, uint32_t positions, uint32_t step,

@@ -21,35 +21,16 @@ struct RandomRun {
   bool widest = false;  // MAX_INTERVAL at 2 * MIN_INTERVAL - 1, the widest pair START takes
 };
 
-// Settings and a drum to match, from the stream: interval limits as the chapter works them
-// out (10% speed tolerance, J from the jitter, the bounce and a clock of quantisation), in one
-// run of four with MAX_INTERVAL widened to the largest value START accepts.
+// Settings and a drum to match, from the stream, in one run of four with MAX_INTERVAL widened
+// to the largest value START accepts.
 RandomRun draw_run(Harness& h, int columns) {
   RandomRun run;
-  Settings& s = run.settings;
-  s.positions = 4 + static_cast<uint32_t>(h.rng() % 7);
-  const uint32_t period = 40 + static_cast<uint32_t>(h.rng() % 33);
-  s.tp_width = s.rp_width = 2 + static_cast<uint32_t>(h.rng() % 3);
-  s.max_simul = 1 + static_cast<uint32_t>(h.rng() % static_cast<uint64_t>(columns + 2));
-  s.delay = 3 + static_cast<uint32_t>(h.rng() % (2 * period));
-  s.on_time = 1 + static_cast<uint32_t>(h.rng() % period);
-  s.feed_time = 1 + static_cast<uint32_t>(h.rng() % (3 * period));
-  s.spinup_time = 100 + static_cast<uint32_t>(h.rng() % 200);
-  s.stall_time = 12 * period + 200;
-  s.idle_time = 400 + static_cast<uint32_t>(h.rng() % 3000);
-  PlantConfig& p = run.plant;
-  p.marks = static_cast<int>(s.positions);
-  p.period = period;
-  p.tp_high = 0.2;
-  p.extra_high = 0.15;
-  p.jitter = static_cast<double>(h.rng() % 11) / 10.0;
-  p.bounce_clocks = static_cast<int>(h.rng() % 2);
-  p.spinup_clocks = static_cast<double>(h.rng() % 100);
-  p.strike_offset = strike_offset_for(s, period);
+  const RandomDrum drum = draw_random_drum(h, columns);
+  run.settings = drum.settings;
+  run.plant = drum.plant;
+  run.plant.spinup_clocks = static_cast<double>(h.rng() % 100);
   run.widest = h.rng() % 4 == 0;
-  const uint32_t jitter = static_cast<uint32_t>(std::ceil(2.0 * p.jitter)) + p.bounce_clocks + 1;
-  set_interval_pair(s, period, 10, jitter);
-  if (run.widest) s.max_interval = 2 * s.min_interval - 1;
+  if (run.widest) run.settings.max_interval = 2 * run.settings.min_interval - 1;
   return run;
 }
 

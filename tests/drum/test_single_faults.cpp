@@ -44,44 +44,25 @@ struct FaultRun {
 };
 
 // Settings and a drum to match, from the stream, as random_lines draws them; the interval pair
-// as the chapter works it out (10% speed tolerance, J from the jitter, the bounce and a clock
-// of quantisation), or widened to 2 * MIN_INTERVAL - 1.
+// as the chapter works it out, or widened to 2 * MIN_INTERVAL - 1.
 FaultRun draw_run(Harness& h, int columns, PairKind pair) {
   FaultRun run;
   run.pair = pair;
+  const RandomDrum drum = draw_random_drum(h, columns);
+  run.settings = drum.settings;
+  run.plant = drum.plant;
   Settings& s = run.settings;
-  s.positions = 4 + static_cast<uint32_t>(h.rng() % 7);
-  const uint32_t period = 40 + static_cast<uint32_t>(h.rng() % 33);
-  s.tp_width = s.rp_width = 2 + static_cast<uint32_t>(h.rng() % 3);
-  s.max_simul = 1 + static_cast<uint32_t>(h.rng() % static_cast<uint64_t>(columns + 2));
-  s.delay = 3 + static_cast<uint32_t>(h.rng() % (2 * period));
-  s.on_time = 1 + static_cast<uint32_t>(h.rng() % period);
-  s.feed_time = 1 + static_cast<uint32_t>(h.rng() % (3 * period));
-  s.spinup_time = 100 + static_cast<uint32_t>(h.rng() % 200);
-  s.stall_time = 12 * period + 200;
-  s.idle_time = 400 + static_cast<uint32_t>(h.rng() % 3000);
   PlantConfig& p = run.plant;
-  p.marks = static_cast<int>(s.positions);
-  p.period = period;
-  // Pulses 0.2 marks long leave room for an extra pulse between two marks that the filter
-  // does not merge with either.
-  p.tp_high = 0.2;
-  p.extra_high = 0.15;
   p.rp_high = 0.2;
   p.rp_lead = 0.3;
-  p.jitter = static_cast<double>(h.rng() % 11) / 10.0;
-  p.bounce_clocks = static_cast<int>(h.rng() % 2);
   // A stall at or below MAX_INTERVAL leaves no room for the slow intervals of a spin-up.
   p.spinup_clocks = pair == STALL_FIRST ? 0.0 : static_cast<double>(h.rng() % 100);
-  p.strike_offset = strike_offset_for(s, period);
-  const uint32_t jitter = static_cast<uint32_t>(std::ceil(2.0 * p.jitter)) + p.bounce_clocks + 1;
-  set_interval_pair(s, period, 10, jitter);
   if (pair != WORKED) s.max_interval = 2 * s.min_interval - 1;
   if (pair == STALL_FIRST) {
     // Above the longest wait for a real timing pulse (a mark's travel from motor start with
     // its jitter, the synchronizer and the filter's N + 1) and at or below MAX_INTERVAL: a
     // missing or late mark stops the drum by the stall before the gap check can see it.
-    const uint32_t lowest = period + jitter + s.tp_width + 4;
+    const uint32_t lowest = drum.period + drum.jitter + s.tp_width + 4;
     s.stall_time = lowest + static_cast<uint32_t>(h.rng() % (s.max_interval - lowest + 1));
   }
   return run;

@@ -12,11 +12,9 @@
 
 #include "Vpundit_calc.h"
 #include "calc_model.h"
+#include "calc_panel.h"
 #include "calc_probes.h"
-#include "display_capture.h"
 #include "harness.h"
-#include "keypad_plant.h"
-#include "scan_model.h"
 
 namespace pcalc_tb {
 namespace {
@@ -26,20 +24,8 @@ using pcalc_model::CalcMode;
 using pcalc_model::CalcModel;
 using pcalc_model::CalcOutcome;
 using pcalc_model::DisplayCapture;
-using pcalc_model::KeypadModel;
-using pcalc_model::KeypadPlant;
 
-// The top-level test build's SCAN_DIV (tests/top/test.mk passes it; 40 is the SCAN_DIV of
-// builds that do not). finish() fails on any lit period other than TOP_SCAN_DIV clocks, so a
-// build whose SCAN_DIV differs from this cannot pass.
-#ifndef PCALC_SCAN_DIV
-#define PCALC_SCAN_DIV 40
-#endif
-constexpr unsigned TOP_SCAN_DIV = PCALC_SCAN_DIV;
-constexpr int RESET_CLOCKS = 5;
-constexpr unsigned CALC_ENTRY = 0;
 constexpr unsigned PSTORE_WORDS = 256;
-constexpr char CALC_IMAGE[] = "ucode/calc.hex";
 constexpr char SPEC_FIGURES[] = "tests/cases/calc_spec_figures.txt";
 constexpr char DIRECTED_SEQUENCES[] = "tests/cases/calc_directed.txt";
 constexpr char SHORT_SEQUENCES[] = "tests/cases/calc_short.txt";
@@ -48,10 +34,6 @@ constexpr char SHORT_SEQUENCES[] = "tests/cases/calc_short.txt";
 // multiply or divide).
 constexpr unsigned CALC_DIV_ZERO_TRAP_PC = 58;
 constexpr int CALC_STACK_DEPTH_MAX = 3;
-// Contacts change only in the middle of a tick period, so the synchronizer's latency
-// cannot move a read (as in the scan tests).
-constexpr unsigned QUIET_FIRST = 4;
-constexpr unsigned QUIET_LAST = TOP_SCAN_DIV - 8;
 // A key strobe may trail the keypad model's acceptance edge by this many clocks here.
 constexpr uint64_t KEY_SLACK = 3;
 // Bounce, hold and gap ranges of a key, in scan ticks.
@@ -67,9 +49,6 @@ constexpr unsigned KNOCK_TICKS_MAX = 20;
 // A bounce may let the scan pass the key once more, hence two rounds.
 constexpr uint64_t KEY_TIMEOUT_TICKS = 2 * pcalc_model::KEY_POSITIONS + OVERLAP_BOUNCE_TICKS +
                                        pcalc_model::PRESSED_TICKS_TO_ACCEPT + 8;
-// Generous bound from a strobe to the boundary from which the new display shows.
-constexpr uint64_t DISPLAY_BOUND_TICKS = 8;
-constexpr uint64_t DISPLAY_BOUND = DISPLAY_BOUND_TICKS * TOP_SCAN_DIV;
 // Long enough for a display to appear within the bound and then show one whole frame.
 constexpr uint64_t SETTLE_TICKS = DISPLAY_BOUND_TICKS + pcalc_model::DISPLAY_DIGITS + 1;
 constexpr uint64_t HALT_TIMEOUT = DISPLAY_BOUND;
@@ -89,11 +68,6 @@ constexpr uint64_t SEED_RANDOM_IOLITE = 0x101173E3;
 constexpr int RANDOM_KEYS = 1000;
 // At most this many intended divides by zero per random run (each halts and restarts).
 constexpr int RANDOM_DIV_ZERO_MAX = 3;
-
-struct KeyStrobe {
-  uint64_t cycle;
-  unsigned code;
-};
 
 // What the display must show from a key strobe (or a START) on.
 struct Expectation {
@@ -128,22 +102,14 @@ const char* mode_name(CalcMode mode) {
 }
 constexpr int MODE_COUNT = 5;
 
-// The plant, the keypad model and the display capture follow the top through a cycle hook;
-// the calculator model follows every accepted key.
+// The front panel follows the top through its cycle hook; the calculator model follows every
+// accepted key.
 class CalcRig {
  public:
   CalcRig(Harness& harness, uint64_t plant_seed)
-      : harness_(harness), plant_(plant_seed), timing_random_(plant_seed) {
+      : harness_(harness), panel_(harness, plant_seed), timing_random_(plant_seed) {
     reset_stack_depth_run();
-    plant_.set_quiet([this](uint64_t clock) { return quiet(clock); });
-    harness_.add_cycle_hook([this](Harness& h) { sample(h); });
-    harness_.reset(RESET_CLOCKS);
-    reset_edge_ = harness_.cycles();
-    keypad_model_.reset();
-    capture_.begin(reset_edge_, true);
-    Vpundit_calc& top = harness_.dut();
-    capture_.sample(reset_edge_, top.disp_com_o, top.disp_seg_o);
-    armed_ = true;
+    panel_.reset(false);
   }
 
   // Loads the calculator program and starts it; a missing image fails the test.
@@ -212,22 +178,22 @@ class CalcRig {
     const int position = pcalc_model::position_of_key_code(code);
     const KeyTiming timing = random_timing();
     if (pending_position_ != position) {
-      if (pending_position_ >= 0) plant_.release(pending_position_, next_quiet());
-      plant_.press(position, next_quiet(), timing.bounce_in, BOUNCE_MAX_GAP);
+      if (pending_position_ >= 0) panel_.plant().release(pending_position_, panel_.next_quiet());
+      panel_.plant().press(position, panel_.next_quiet(), timing.bounce_in, BOUNCE_MAX_GAP);
     }
     pending_position_ = -1;
     history_.push_back(pcalc_model::key_legend(code));
     if (history_.size() > HISTORY_KEYS) history_.erase(history_.begin());
     const std::string what = context + " keys '" + keys_text() + "'";
-    const size_t before = dut_keys_.size();
-    if (!harness_.wait_until([&](Harness&) { return dut_keys_.size() > before; },
+    const size_t before = panel_.dut_keys().size();
+    if (!harness_.wait_until([&](Harness&) { return panel_.dut_keys().size() > before; },
                              KEY_TIMEOUT_TICKS * TOP_SCAN_DIV)) {
       harness_.fail(what + ": no key_valid_o for key " + pcalc_model::key_legend(code));
-      plant_.release(position, next_quiet());
+      panel_.plant().release(position, panel_.next_quiet());
       harness_.clock(static_cast<int>(TOP_SCAN_DIV * 2));
       return false;
     }
-    const KeyStrobe strobe = dut_keys_[before];
+    const KeyStrobe strobe = panel_.dut_keys()[before];
     if (strobe.code != code)
       harness_.fail(what + ": key_code_o " + std::to_string(strobe.code) + " for key " +
                     pcalc_model::key_legend(code));
@@ -241,10 +207,10 @@ class CalcRig {
       return false;
     }
     if (overlap_code >= 0) {
-      plant_.release(position, next_quiet(), timing.bounce_out, BOUNCE_MAX_GAP);
+      panel_.plant().release(position, panel_.next_quiet(), timing.bounce_out, BOUNCE_MAX_GAP);
       pending_position_ = pcalc_model::position_of_key_code(static_cast<unsigned>(overlap_code));
-      plant_.press(pending_position_, next_quiet(), OVERLAP_BOUNCE_TICKS * TOP_SCAN_DIV,
-                   BOUNCE_MAX_GAP);
+      panel_.plant().press(pending_position_, panel_.next_quiet(),
+                           OVERLAP_BOUNCE_TICKS * TOP_SCAN_DIV, BOUNCE_MAX_GAP);
       ++overlapped_;
     }
     bool running = true;
@@ -255,9 +221,9 @@ class CalcRig {
     }
     if (overlap_code < 0) {
       harness_.clock(static_cast<int>(timing.hold));
-      plant_.release(position, next_quiet(), timing.bounce_out, BOUNCE_MAX_GAP);
+      panel_.plant().release(position, panel_.next_quiet(), timing.bounce_out, BOUNCE_MAX_GAP);
       // The scanner must read the key released before the same key can come again.
-      const uint64_t released = plant_.last_change(position) + timing.gap;
+      const uint64_t released = panel_.plant().last_change(position) + timing.gap;
       if (harness_.cycles() < released)
         harness_.clock(static_cast<int>(released - harness_.cycles()));
     }
@@ -280,26 +246,26 @@ class CalcRig {
   bool type_while_halted(unsigned code, const std::string& context) {
     const int position = pcalc_model::position_of_key_code(code);
     const KeyTiming timing = random_timing();
-    if (pending_position_ >= 0) plant_.release(pending_position_, next_quiet());
+    if (pending_position_ >= 0) panel_.plant().release(pending_position_, panel_.next_quiet());
     pending_position_ = -1;
-    plant_.press(position, next_quiet(), timing.bounce_in, BOUNCE_MAX_GAP);
+    panel_.plant().press(position, panel_.next_quiet(), timing.bounce_in, BOUNCE_MAX_GAP);
     history_.push_back(pcalc_model::key_legend(code) + "(halted)");
     if (history_.size() > HISTORY_KEYS) history_.erase(history_.begin());
     const std::string what = context + " keys '" + keys_text() + "'";
-    const size_t before = dut_keys_.size();
-    if (!harness_.wait_until([&](Harness&) { return dut_keys_.size() > before; },
+    const size_t before = panel_.dut_keys().size();
+    if (!harness_.wait_until([&](Harness&) { return panel_.dut_keys().size() > before; },
                              KEY_TIMEOUT_TICKS * TOP_SCAN_DIV)) {
       harness_.fail(what + ": no key_valid_o for key " + pcalc_model::key_legend(code));
     } else {
       ++keys_typed_;
       ++halted_keys_;
-      if (dut_keys_[before].code != code)
-        harness_.fail(what + ": key_code_o " + std::to_string(dut_keys_[before].code) +
+      if (panel_.dut_keys()[before].code != code)
+        harness_.fail(what + ": key_code_o " + std::to_string(panel_.dut_keys()[before].code) +
                       " for key " + pcalc_model::key_legend(code));
     }
     harness_.clock(static_cast<int>(timing.hold));
-    plant_.release(position, next_quiet(), timing.bounce_out, BOUNCE_MAX_GAP);
-    const uint64_t released = plant_.last_change(position) + timing.gap;
+    panel_.plant().release(position, panel_.next_quiet(), timing.bounce_out, BOUNCE_MAX_GAP);
+    const uint64_t released = panel_.plant().last_change(position) + timing.gap;
     if (harness_.cycles() < released)
       harness_.clock(static_cast<int>(released - harness_.cycles()));
     return false;
@@ -309,12 +275,12 @@ class CalcRig {
   void knock(unsigned code) {
     const int position = pcalc_model::position_of_key_code(code);
     std::uniform_int_distribution<uint64_t> length(TOP_SCAN_DIV, KNOCK_TICKS_MAX * TOP_SCAN_DIV);
-    const size_t before = dut_keys_.size();
-    plant_.chatter(position, next_quiet(), length(timing_random_), BOUNCE_MAX_GAP);
-    const uint64_t quiet_again = plant_.last_change(position) + 2 * TOP_SCAN_DIV;
+    const size_t before = panel_.dut_keys().size();
+    panel_.plant().chatter(position, panel_.next_quiet(), length(timing_random_), BOUNCE_MAX_GAP);
+    const uint64_t quiet_again = panel_.plant().last_change(position) + 2 * TOP_SCAN_DIV;
     if (harness_.cycles() < quiet_again)
       harness_.clock(static_cast<int>(quiet_again - harness_.cycles()));
-    if (dut_keys_.size() != before)
+    if (panel_.dut_keys().size() != before)
       harness_.fail("knock on key " + pcalc_model::key_legend(code) + " gave a key after '" +
                     keys_text() + "'");
     ++knocks_;
@@ -329,7 +295,7 @@ class CalcRig {
   // keypad model, no overrun, still running, and the display timing.
   void finish() {
     if (pending_position_ >= 0) {
-      plant_.release(pending_position_, next_quiet());
+      panel_.plant().release(pending_position_, panel_.next_quiet());
       pending_position_ = -1;
     }
     settle();
@@ -346,12 +312,13 @@ class CalcRig {
       harness_.fail("return stack held " + std::to_string(stack_depth_run_max()) +
                     " entries, the chapter's maximum is " + std::to_string(CALC_STACK_DEPTH_MAX));
     if (csr & CSR_CAUSES) harness_.fail("halt cause set at the end: CSR " + hex64(csr));
-    for (const auto& glitch : capture_.glitches()) harness_.fail("display glitch: " + glitch);
-    if (capture_.gaps() != 0)
-      harness_.fail(std::to_string(capture_.gaps()) + " dark gaps on disp_com_o");
-    if (capture_.lit_min() != TOP_SCAN_DIV || capture_.lit_max() != TOP_SCAN_DIV)
-      harness_.fail("lit period " + std::to_string(capture_.lit_min()) + ".." +
-                    std::to_string(capture_.lit_max()) + ", target " +
+    const DisplayCapture& capture = panel_.capture();
+    for (const auto& glitch : capture.glitches()) harness_.fail("display glitch: " + glitch);
+    if (capture.gaps() != 0)
+      harness_.fail(std::to_string(capture.gaps()) + " dark gaps on disp_com_o");
+    if (capture.lit_min() != TOP_SCAN_DIV || capture.lit_max() != TOP_SCAN_DIV)
+      harness_.fail("lit period " + std::to_string(capture.lit_min()) + ".." +
+                    std::to_string(capture.lit_max()) + ", target " +
                     std::to_string(TOP_SCAN_DIV));
     harness_.note("worst_key_to_display=" + std::to_string(worst_) + " clocks (bound " +
                   std::to_string(DISPLAY_BOUND) + ", over " + std::to_string(timed_changes_) +
@@ -378,33 +345,6 @@ class CalcRig {
   void forget_history() { history_.clear(); }
 
  private:
-  bool quiet(uint64_t clock) const {
-    const uint64_t phase = (clock - reset_edge_) % TOP_SCAN_DIV;
-    return phase >= QUIET_FIRST && phase <= QUIET_LAST;
-  }
-  uint64_t next_quiet() const {
-    uint64_t clock = harness_.cycles() + 1;
-    while (!quiet(clock)) ++clock;
-    return clock;
-  }
-  bool tick_at(uint64_t clock) const {
-    return pcalc_model::tick_at_edge(clock - reset_edge_, TOP_SCAN_DIV);
-  }
-
-  void sample(Harness& harness) {
-    if (!armed_) return;
-    Vpundit_calc& top = harness.dut();
-    const uint64_t now = harness.cycles();
-    if (now > reset_edge_) {
-      keypad_model_.edge(
-          tick_at(now), [&](int position) { return plant_.closed(position, now); }, false, false);
-      if (keypad_model_.key_valid()) model_keys_.push_back({now, keypad_model_.key_code_out()});
-      if (top.key_valid_o) dut_keys_.push_back({now, top.key_code_o});
-      capture_.sample(now, top.disp_com_o, top.disp_seg_o);
-    }
-    top.kp_col_i = plant_.columns(top.kp_row_o, now + 1);
-  }
-
   void push_expectation(uint64_t from, const CalcDisplay& display, const std::string& what,
                         bool timed) {
     expectations_.push_back({from, display, what, timed, false});
@@ -414,23 +354,16 @@ class CalcRig {
   // after its strobe): the sequencer halts with no cause, the display blanks, the program
   // store keeps the program for the START that must follow.
   void reset_in_operation(int position, uint64_t strobe) {
-    plant_.release(position, next_quiet());
+    panel_.plant().release(position, panel_.next_quiet());
     const uint64_t reset_at =
         strobe + (DIVIDE_CYCLES_PER_DIGIT * harness_.digits() + DIVIDE_CYCLES_FIXED) / 2;
     if (harness_.cycles() < reset_at)
       harness_.clock(static_cast<int>(reset_at - harness_.cycles()));
     expectations_.back().interrupted = true;
-    armed_ = false;
-    harness_.reset(RESET_CLOCKS);
-    reset_edge_ = harness_.cycles();
-    keypad_model_.reset();
-    capture_.begin(reset_edge_, true, true);
-    Vpundit_calc& top = harness_.dut();
-    capture_.sample(reset_edge_, top.disp_com_o, top.disp_seg_o);
-    armed_ = true;
+    panel_.reset(true);
     program_running_ = false;
     halted_keys_ = 0;
-    push_expectation(reset_edge_, pcalc_model::blank_display(),
+    push_expectation(panel_.reset_edge(), pcalc_model::blank_display(),
                      "reset during the work of key '" + keys_text() + "'", false);
     ++resets_;
     settle();
@@ -456,7 +389,7 @@ class CalcRig {
   // the next one's: from some boundary on they all show the expected codes, that boundary is
   // within the bound, and every period before it still shows the previous display.
   void check_displays() {
-    const auto& periods = capture_.periods();
+    const auto& periods = panel_.capture().periods();
     size_t first = 0;
     CalcDisplay previous = pcalc_model::blank_display();
     for (size_t i = 0; i < expectations_.size(); ++i) {
@@ -506,7 +439,7 @@ class CalcRig {
 
   // The display the last period of each digit in [first, last) showed.
   std::string seen_text(size_t first, size_t last) const {
-    const auto& periods = capture_.periods();
+    const auto& periods = panel_.capture().periods();
     CalcDisplay seen = pcalc_model::blank_display();
     bool lit[pcalc_model::DISPLAY_DIGITS] = {};
     for (size_t k = first; k < last; ++k) {
@@ -521,35 +454,32 @@ class CalcRig {
   }
 
   void check_keys() {
-    if (dut_keys_.size() != model_keys_.size() || dut_keys_.size() != keys_typed_)
-      harness_.fail(std::to_string(dut_keys_.size()) + " key strobes, keypad model " +
-                    std::to_string(model_keys_.size()) + ", keys typed " +
+    const std::vector<KeyStrobe>& dut_keys = panel_.dut_keys();
+    const std::vector<KeyStrobe>& model_keys = panel_.model_keys();
+    if (dut_keys.size() != model_keys.size() || dut_keys.size() != keys_typed_)
+      harness_.fail(std::to_string(dut_keys.size()) + " key strobes, keypad model " +
+                    std::to_string(model_keys.size()) + ", keys typed " +
                     std::to_string(keys_typed_));
-    for (size_t i = 0; i < dut_keys_.size() && i < model_keys_.size(); ++i)
-      if (dut_keys_[i].code != model_keys_[i].code || dut_keys_[i].cycle < model_keys_[i].cycle ||
-          dut_keys_[i].cycle > model_keys_[i].cycle + KEY_SLACK) {
+    for (size_t i = 0; i < dut_keys.size() && i < model_keys.size(); ++i)
+      if (dut_keys[i].code != model_keys[i].code || dut_keys[i].cycle < model_keys[i].cycle ||
+          dut_keys[i].cycle > model_keys[i].cycle + KEY_SLACK) {
         harness_.fail(
-            "key strobe " + std::to_string(i) + " code " + std::to_string(dut_keys_[i].code) +
-            " at " + std::to_string(dut_keys_[i].cycle) + ", keypad model code " +
-            std::to_string(model_keys_[i].code) + " at " + std::to_string(model_keys_[i].cycle));
+            "key strobe " + std::to_string(i) + " code " + std::to_string(dut_keys[i].code) +
+            " at " + std::to_string(dut_keys[i].cycle) + ", keypad model code " +
+            std::to_string(model_keys[i].code) + " at " + std::to_string(model_keys[i].cycle));
         break;
       }
   }
 
   Harness& harness_;
   CalcKeyRulesArmed key_rules_armed_;
-  KeypadPlant plant_;
+  CalcPanel panel_;
   std::mt19937_64 timing_random_;
-  KeypadModel keypad_model_;
-  DisplayCapture capture_;
   CalcModel model_;
-  bool armed_ = false;
   bool program_running_ = false;
   unsigned halted_keys_ = 0;  // keys accepted at the halted calculator since the last START
   bool started_ = false;
-  uint64_t reset_edge_ = 0;
   int pending_position_ = -1;
-  std::vector<KeyStrobe> dut_keys_, model_keys_;
   std::vector<Expectation> expectations_;
   std::vector<std::string> history_;
   size_t keys_typed_ = 0;

@@ -8,28 +8,17 @@
 
 #include "Vpundit_calc.h"
 #include "calc_model.h"
+#include "calc_panel.h"
 #include "calc_probes.h"
-#include "display_capture.h"
 #include "harness.h"
-#include "keypad_plant.h"
-#include "scan_model.h"
 
 namespace pcalc_tb {
 namespace {
 
 using pcalc_model::CalcDisplay;
 using pcalc_model::CalcModel;
-using pcalc_model::DisplayCapture;
 using pcalc_model::KeypadModel;
-using pcalc_model::KeypadPlant;
 
-#ifndef PCALC_SCAN_DIV
-#define PCALC_SCAN_DIV 40
-#endif
-constexpr unsigned TOP_SCAN_DIV = PCALC_SCAN_DIV;
-constexpr int RESET_CLOCKS = 5;
-constexpr unsigned CALC_ENTRY = 0;
-constexpr char CALC_IMAGE[] = "ucode/calc.hex";
 // The offsets of the key's acceptance edge from START's accepting edge, in clocks.
 constexpr int OFFSET_FIRST = -2;
 constexpr int OFFSET_LAST = 3;
@@ -38,9 +27,6 @@ constexpr unsigned KEY_PROBE = 5;
 constexpr unsigned KEY_BEFORE_STOP = 8;
 constexpr unsigned KEY_UNREAD = 3;
 const unsigned KEYS_TO_DIV_ZERO[] = {7, pcalc_model::CALC_KEY_DIV, 0, pcalc_model::CALC_KEY_EQUALS};
-// Contacts change only in the middle of a tick period, as in the other calculator tests.
-constexpr unsigned QUIET_FIRST = 4;
-constexpr unsigned QUIET_LAST = TOP_SCAN_DIV - 8;
 // Longest wait for an acceptance: a scan round to reach the key and 61 pressed reads.
 constexpr uint64_t KEY_TIMEOUT = (2 * pcalc_model::KEY_POSITIONS +
                                   pcalc_model::PRESSED_TICKS_TO_ACCEPT + 8) * TOP_SCAN_DIV;
@@ -49,9 +35,7 @@ constexpr uint64_t HOLD_TICKS = 3;
 constexpr uint64_t GAP_TICKS = 3;
 // The probe key stays held this long after its acceptance, through START for every k.
 constexpr uint64_t PROBE_HOLD_TICKS = 6;
-// From a key strobe or START to the boundary from which the new display shows (the calculator
-// tests' bound), and long enough after it for several whole frames.
-constexpr uint64_t DISPLAY_BOUND = 8 * TOP_SCAN_DIV;
+// Long enough after the display bound for several whole frames.
 constexpr uint64_t SETTLE_CLOCKS = DISPLAY_BOUND + 3 * pcalc_model::DISPLAY_DIGITS * TOP_SCAN_DIV;
 constexpr uint64_t HALT_TIMEOUT = DISPLAY_BOUND;
 constexpr uint64_t STOP_TIMEOUT = 100;
@@ -64,16 +48,8 @@ enum class HaltKind { STOP, DIV_ZERO, STOP_UNREAD };
 class StartKeyRun {
  public:
   StartKeyRun(int digits, uint64_t seed, const std::string& name)
-      : harness_(digits, seed, name), plant_(seed ^ PLANT_SALT) {
-    plant_.set_quiet([this](uint64_t clock) { return quiet(clock); });
-    harness_.add_cycle_hook([this](Harness& h) { sample(h); });
-    harness_.reset(RESET_CLOCKS);
-    reset_edge_ = harness_.cycles();
-    keypad_model_.reset();
-    capture_.begin(reset_edge_, true);
-    Vpundit_calc& top = harness_.dut();
-    capture_.sample(reset_edge_, top.disp_com_o, top.disp_seg_o);
-    armed_ = true;
+      : harness_(digits, seed, name), panel_(harness_, seed ^ PLANT_SALT) {
+    panel_.reset(false);
   }
 
   Harness& harness() { return harness_; }
@@ -94,17 +70,17 @@ class StartKeyRun {
   // A key typed while the program runs: pressed, its strobe awaited, held, released.
   bool type(unsigned code) {
     const int position = pcalc_model::position_of_key_code(code);
-    const size_t before = dut_keys_.size();
-    plant_.press(position, next_quiet());
-    if (!harness_.wait_until([&](Harness&) { return dut_keys_.size() > before; }, KEY_TIMEOUT)) {
+    const size_t before = panel_.dut_keys().size();
+    panel_.plant().press(position, panel_.next_quiet());
+    if (!harness_.wait_until([&](Harness&) { return panel_.dut_keys().size() > before; }, KEY_TIMEOUT)) {
       harness_.fail("no key_valid_o for key " + pcalc_model::key_legend(code));
       return false;
     }
     ++keys_pressed_;
     last_outcome_ = model_.key(code);
     harness_.clock(static_cast<int>(HOLD_TICKS * TOP_SCAN_DIV));
-    plant_.release(position, next_quiet());
-    const uint64_t released = plant_.last_change(position) + GAP_TICKS * TOP_SCAN_DIV;
+    panel_.plant().release(position, panel_.next_quiet());
+    const uint64_t released = panel_.plant().last_change(position) + GAP_TICKS * TOP_SCAN_DIV;
     if (harness_.cycles() < released) harness_.clock(static_cast<int>(released - harness_.cycles()));
     return true;
   }
@@ -139,17 +115,17 @@ class StartKeyRun {
   // register holds it when the probe key comes.
   bool press_unread(unsigned code) {
     const int position = pcalc_model::position_of_key_code(code);
-    const size_t before = dut_keys_.size();
-    plant_.press(position, next_quiet());
-    if (!harness_.wait_until([&](Harness&) { return dut_keys_.size() > before; }, KEY_TIMEOUT)) {
+    const size_t before = panel_.dut_keys().size();
+    panel_.plant().press(position, panel_.next_quiet());
+    if (!harness_.wait_until([&](Harness&) { return panel_.dut_keys().size() > before; }, KEY_TIMEOUT)) {
       harness_.fail("no key_valid_o for the unread key " + pcalc_model::key_legend(code));
       return false;
     }
     ++keys_pressed_;
     unread_key_ = true;
     harness_.clock(static_cast<int>(HOLD_TICKS * TOP_SCAN_DIV));
-    plant_.release(position, next_quiet());
-    const uint64_t released = plant_.last_change(position) + GAP_TICKS * TOP_SCAN_DIV;
+    panel_.plant().release(position, panel_.next_quiet());
+    const uint64_t released = panel_.plant().last_change(position) + GAP_TICKS * TOP_SCAN_DIV;
     if (harness_.cycles() < released) harness_.clock(static_cast<int>(released - harness_.cycles()));
     const uint32_t csr = harness_.csr();
     return harness_.expect_eq("CSR KEY_AVAIL, KEY_OVERRUN and KEY_CODE with the unread key",
@@ -163,8 +139,8 @@ class StartKeyRun {
   void probe(int offset) {
     const int position = pcalc_model::position_of_key_code(KEY_PROBE);
     halt_seen_ = harness_.cycles();
-    const size_t before = dut_keys_.size();
-    plant_.press(position, next_quiet());
+    const size_t before = panel_.dut_keys().size();
+    panel_.plant().press(position, panel_.next_quiet());
     predicted_accept_ = predict_accept(KEY_TIMEOUT);
     if (predicted_accept_ == 0) {
       harness_.fail("keypad model: the probe key is never accepted");
@@ -186,15 +162,16 @@ class StartKeyRun {
       harness_.fail("START accepted at edge " + std::to_string(start_edge_) + ", scheduled for " +
                     std::to_string(start_edge));
     model_.start();
-    if (dut_keys_.size() == before &&
-        !harness_.wait_until([&](Harness&) { return dut_keys_.size() > before; }, KEY_TIMEOUT)) {
+    if (panel_.dut_keys().size() == before &&
+        !harness_.wait_until([&](Harness&) { return panel_.dut_keys().size() > before; }, KEY_TIMEOUT)) {
       harness_.fail("no key_valid_o for the probe key");
       return;
     }
     ++keys_pressed_;
-    accept_edge_ = dut_keys_[before].cycle;
-    if (dut_keys_[before].code != KEY_PROBE)
-      harness_.fail("key_code_o " + std::to_string(dut_keys_[before].code) + " for the probe key");
+    const KeyStrobe probe_strobe = panel_.dut_keys()[before];
+    accept_edge_ = probe_strobe.cycle;
+    if (probe_strobe.code != KEY_PROBE)
+      harness_.fail("key_code_o " + std::to_string(probe_strobe.code) + " for the probe key");
     if (accept_edge_ != predicted_accept_)
       harness_.fail("probe key accepted at edge " + std::to_string(accept_edge_) +
                     ", the keypad model's edge is " + std::to_string(predicted_accept_));
@@ -202,7 +179,7 @@ class StartKeyRun {
     if (accept_edge_ >= start_edge_) model_.key(KEY_PROBE);
     const uint64_t release_at = std::max(accept_edge_, start_edge_) + PROBE_HOLD_TICKS * TOP_SCAN_DIV;
     if (harness_.cycles() < release_at) harness_.clock(static_cast<int>(release_at - harness_.cycles()));
-    plant_.release(position, next_quiet());
+    panel_.plant().release(position, panel_.next_quiet());
     harness_.clock(static_cast<int>(SETTLE_CLOCKS));
   }
 
@@ -214,7 +191,7 @@ class StartKeyRun {
   // and the CSR at the end. Returns the settled display as the chapter's text.
   std::string finish() {
     const CalcDisplay expected = model_.display();
-    const auto& periods = capture_.periods();
+    const auto& periods = panel_.capture().periods();
     size_t halted_periods = 0, settled_periods = 0;
     bool halted_ok = true, settled_ok = true;
     std::string seen_settled;
@@ -241,9 +218,9 @@ class StartKeyRun {
                     std::to_string(measured_offset()) + ": expected '" +
                     pcalc_model::display_text(expected) + "', last seen '" +
                     pcalc_model::display_text(last_seen) + "'");
-    for (const auto& glitch : capture_.glitches()) harness_.fail("display glitch: " + glitch);
-    if (dut_keys_.size() != keys_pressed_)
-      harness_.fail(std::to_string(dut_keys_.size()) + " key strobes for " +
+    for (const auto& glitch : panel_.capture().glitches()) harness_.fail("display glitch: " + glitch);
+    if (panel_.dut_keys().size() != keys_pressed_)
+      harness_.fail(std::to_string(panel_.dut_keys().size()) + " key strobes for " +
                     std::to_string(keys_pressed_) + " keys pressed");
     // Running, no cause, the probe key gone (dropped or taken), its code kept. KEY_OVERRUN only
     // for a probe key accepted over the unread key before START's edge (START leaves it);
@@ -269,67 +246,31 @@ class StartKeyRun {
     return harness_.expect_eq("CSR RUNNING and causes " + what, cause, csr & (CSR_RUNNING | CSR_CAUSES));
   }
 
-  bool quiet(uint64_t clock) const {
-    const uint64_t phase = (clock - reset_edge_) % TOP_SCAN_DIV;
-    return phase >= QUIET_FIRST && phase <= QUIET_LAST;
-  }
-  uint64_t next_quiet() const {
-    uint64_t clock = harness_.cycles() + 1;
-    while (!quiet(clock)) ++clock;
-    return clock;
-  }
-  bool tick_at(uint64_t clock) const {
-    return pcalc_model::tick_at_edge(clock - reset_edge_, TOP_SCAN_DIV);
-  }
-
   // The edge at which the keypad model, run ahead on the plant, accepts a key; 0 for none.
   uint64_t predict_accept(uint64_t horizon) const {
-    KeypadModel ahead = keypad_model_;
+    KeypadModel ahead = panel_.keypad_model();
     const uint64_t now = harness_.cycles();
     for (uint64_t clock = now + 1; clock <= now + horizon; ++clock) {
-      ahead.edge(tick_at(clock), [&](int position) { return plant_.closed(position, clock); }, false,
-                 false);
+      ahead.edge(panel_.tick_at(clock),
+                 [&](int position) { return panel_.plant().closed(position, clock); }, false, false);
       if (ahead.key_valid()) return clock;
     }
     return 0;
   }
 
-  void sample(Harness& harness) {
-    if (!armed_) return;
-    Vpundit_calc& top = harness.dut();
-    const uint64_t now = harness.cycles();
-    if (now > reset_edge_) {
-      keypad_model_.edge(tick_at(now), [&](int position) { return plant_.closed(position, now); },
-                         false, false);
-      if (top.key_valid_o) dut_keys_.push_back({now, top.key_code_o});
-      capture_.sample(now, top.disp_com_o, top.disp_seg_o);
-    }
-    top.kp_col_i = plant_.columns(top.kp_row_o, now + 1);
-  }
-
-  struct KeyStrobe {
-    uint64_t cycle;
-    unsigned code;
-  };
-
   Harness harness_;
   CalcKeyRulesArmed key_rules_armed_;
-  KeypadPlant plant_;
-  KeypadModel keypad_model_;
-  DisplayCapture capture_;
+  CalcPanel panel_;
   CalcModel model_;
   pcalc_model::CalcOutcome last_outcome_{};
   CalcDisplay halted_display_ = pcalc_model::blank_display();
-  bool armed_ = false;
   bool unread_key_ = false;
   bool overrun_seen_ = false;
-  uint64_t reset_edge_ = 0;
   uint64_t halt_seen_ = 0;
   uint64_t predicted_accept_ = 0;
   uint64_t start_edge_ = 0;
   uint64_t accept_edge_ = 0;
   size_t keys_pressed_ = 0;
-  std::vector<KeyStrobe> dut_keys_;
 };
 
 std::string offset_text(int offset) { return (offset > 0 ? "+" : "") + std::to_string(offset); }
