@@ -11,9 +11,9 @@ key register at START's accepting edge, so no key pressed just after START is lo
 chapters after *Verification* describe the companion blocks of the same family, each usable
 alone: the normalizer pundit_norm and the display driver pundit_vfd, released as version
 1.0, and the print-drum sequencer pundit_drum, released as version 1.1; the keep-alive
-memory pundit_kam, through every release check but the layout of its current RTL; and the
-SPI flash boot loader pundit_boot, not yet released, which fills and starts the family's
-blocks from a serial NOR flash so the die runs with no host.
+memory pundit_kam, with every release check, the layout included, run on its current RTL;
+and the SPI flash boot loader pundit_boot, not yet released, which fills and starts the
+family's blocks from a serial NOR flash so the die runs with no host.
 
 The reference documents are the *VHDL circuit listings: adder, multiplier, divider,
 keyboard scan and display circuits* (sections 5-1 adder/subtractor, 5-2 multiplier, 5-3

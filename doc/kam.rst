@@ -1996,8 +1996,9 @@ the clear, ``irq_o`` (READY enabled) high exactly at R + WORDS + 3; every word r
 ACK, COUNTS 0 and IRQ_CAUSE READY alone; two 64-bit commits read back, every memory-window
 read with two wait states and every other access with one; a warm start (``rst_i`` alone):
 a memory read in the check answered ERR, STATUS CHECK and KEPT, ``irq_o`` at R + WORDS + 3,
-both words kept, COUNTS 0, no MEMORY_LOST. Run on the netlist of ``make pnr-kam`` of the RTL
-with the read register: ``PASS gls-kam``.
+both words kept, COUNTS 0, no MEMORY_LOST. ``make gls-kam`` on the synthesized netlist
+(``1_2_yosys.v``, 28,696 cells) of the ``make pnr-kam`` run under `Physical`_, this RTL:
+``PASS gls-kam`` (reset from X, cold start clear, commit and read, warm start).
 
 Physical
 --------
@@ -2031,34 +2032,51 @@ nets), not on the flow's exit status.
      - standard cells only (the storage is 4,680 flops behind its wrapper); a square core
        at 40% utilisation of the synthesized area, placement density 0.6
 
-In the run below, on the RTL with the combinational read port, the path that set the clock
-ran in one clock from a memory-window address through the port select, the 65-entry read
-mux, the syndrome trees, the column match and the verdict to the write enable of the entry
-written back. The read register of this chapter cuts it: the fetch path ends at the read
-register (port select and read mux), the decode path starts there (syndrome, verdict,
-write-back enable and data, response), and the write-back index is the registered
-``code_idx``, so no path runs from a port through both the mux and the decoder. The layout
-has not yet been run on that structure.
+In the run of the RTL with the combinational read port, the path that set the clock ran in
+one clock from a memory-window address through the port select, the 65-entry read mux, the
+syndrome trees, the column match and the verdict to the write enable of the entry written
+back. The read register of this chapter cuts it: the fetch path ends at the read register
+(port select and read mux), the decode path starts there (syndrome, verdict, write-back
+enable and data, response), and the write-back index is the registered ``code_idx``, so no
+path runs from a port through both the mux and the decoder.
 
-One run, on the RTL with the combinational read port, to the end. Figures from the flow's final reports, with
-extracted parasitics:
+One run of ``make pnr-kam`` on this RTL (the registered read port), under the port ``-min``
+delays above, to the end; its verdict: ``pnr-kam: setup WC +380.3 ps, hold BC +50.6 ps, DRC
+0, unrouted nets 0 of 27585, cells 28696 synthesized, 29253 laid out``, then ``PASS
+pnr-kam``. Each worst slack is the worst over both corners, the corner named that of its
+worst path. Figures from its final reports (``6_finish.rpt``, ``synth_stat.txt``, the stage
+metrics, the clock-tree stage's and the detailed router's logs), with extracted parasitics:
 
-============================== ==================================================
+============================== ==========================================================
 figure                         value
-============================== ==================================================
-worst setup slack, WC          +143 ps (minimum period 2357 ps, 424 MHz); TNS 0
-worst hold slack, BC           +50 ps; TNS 0
+============================== ==========================================================
+worst setup slack, WC          +380.3 ps, TNS 0 (minimum period 2119.7 ps, 471.8 MHz)
+register to register, WC       +792.8 ps
+worst hold slack, BC           +50.6 ps, TNS 0 (a register-to-register path)
 setup and hold violations      0 and 0
-router DRC violations          0 after the last iteration
+hold buffers                   825, after clock-tree synthesis (2,733 endpoints); none
+                               after global route
+router DRC violations          0 after the last of 5 iterations
 antenna violations             0
-nets routed                    26,046 of 26,046 (global and detailed route)
-standard cells                 27,717 (4,978 flops), 4,129 um^2 at 41% of a
-                               10,007 um^2 core
-============================== ==================================================
+nets routed                    27,585 of 27,585 (global and detailed route)
+standard cells                 28,696 synthesized (4,013 um^2); 29,253 laid out (5,061
+                               flops, 1,484 tap cells), 4,110 um^2 at 41.1% of a
+                               9,996 um^2 core, on a 104.2 um square die (10,850 um^2)
+slew, capacitance, fanout      no violation
+============================== ==========================================================
 
-The worst setup path starts at ``wb_adr_i`` and ends at a storage flop: the host read's
-write-back path above. The worst register-to-register path, +286 ps, runs from the
-controller state to a storage flop; the worst hold path is the power-fail synchronizer's
-first flop to its second. Not yet run: a layout at WORDS = 8 or 32. The gate-level run
-(`Gate level`_) used the synthesized netlist of the layout of the RTL with the read
-register, whose timing figures are not yet in.
+The worst setup path starts at ``wb_we_i`` (500 ps input delay) and runs through 15 hold
+buffers (475 ps of the path) and its input buffer, the controller's write enable and write
+choice (commit or write-back, by the read tag's owner and the state) and the write port's
+buffer tree (four buffers of 46 to 81 loads each) to a storage flop
+(``u_store.entries[639]``). The worst register-to-register setup path is the decode path:
+from the read register (``u_store.store_port.rd_code[51]``) through the syndrome trees and
+the verdict to the write-back of a storage flop (``u_store.entries[3971]``). The worst hold
+path is register to register, the load-enable loop of a bit of the UNCORR count
+(``u_regs.uncorr_q[4]`` to itself); every hold path at a port has more slack after the
+hold repair: an input may change at the edge (0 ps) while the clock reaches the flops
+about 120 ps later at the fast corner, so the repair pads the short input paths, and those
+buffers also lengthen ``wb_we_i``'s path at the slow corner. The run of the RTL with the
+combinational read port, before the port ``-min`` delays, gave +143 ps setup, +50 ps hold
+and 27,717 cells. This run's synthesized netlist passes ``make gls-kam`` (`Gate level`_).
+Not yet run: a layout at WORDS = 8 or 32.

@@ -12,8 +12,8 @@ SystemVerilog on ASAP7 at one 400 MHz clock.
 - Companion blocks, each usable alone with its own top, file list, chapter, tests and
   flow settings. Released: **pundit_norm** 1.0 (decimal scientific-notation
   normalizer with rounding), **pundit_vfd** 1.0 (vacuum-fluorescent grid and anode
-  driver) and **pundit_drum** 1.1 (print-drum timing sequencer). Through every release check
-  but the layout of its current RTL: **pundit_kam** (keep-alive constant memory with
+  driver) and **pundit_drum** 1.1 (print-drum timing sequencer). Every release check, the
+  layout included, run on its current RTL: **pundit_kam** (keep-alive constant memory with
   power-on clear and SEC-DED). Not yet released: **pundit_boot** (SPI
   NOR flash boot loader and flash controller, so the die runs with no host).
 
@@ -118,7 +118,7 @@ not yet released and is covered by lint, test and elab only. `make pnr-<block>` 
   net routed (6,685). `make gls-norm` on that run's synthesized netlist: from X in Icarus,
   every output known after reset, 1,626 vectors with 0 mismatches.
 
-### pundit_kam, every release check but the layout (`doc/kam.rst`)
+### pundit_kam, every release check run, the layout included (`doc/kam.rst`)
 
 - WORDS x 72-bit storage behind its wrapper, Hsiao (72,64) SEC-DED with the check byte
   stored XORed with 0xAA and the entry index folded in, so an all-zero entry, an all-one
@@ -141,9 +141,10 @@ not yet released and is covered by lint, test and elab only. `make pnr-<block>` 
 - `make gls-kam`: the synthesized WORDS 64 netlist from X in Icarus: every output known
   out of reset, the cold-start clear, 64-bit commits read back with two wait states, a
   warm start keeping them.
-- `make pnr-kam` (WORDS 64) on this RTL was started but had not finished routing when this
-  revision was written; the figures of the RTL before the read register were +143 ps
-  setup (WC), +50 ps hold (BC), 0 DRC, 27,717 cells.
+- `make pnr-kam` at WORDS 64 on this RTL, with the port -min delays: +380.3 ps setup (WC),
+  +50.6 ps hold (BC), 0 DRC, every net routed (27,585), 28,696 cells synthesized and
+  29,253 laid out; the netlist of that run passes `make gls-kam`. The RTL before the read
+  register, before the port -min delays, gave +143 ps, +50 ps and 27,717 cells.
 
 ### pundit_drum 1.1 (`doc/drum.rst`)
 
@@ -333,8 +334,6 @@ Companion blocks:
   has its own Wishbone master, as the shared one answers with one wait state only.
   `p_commit_whole` is proved at WORDS 8 only (not finished at 64). Verilator does not
   count the `if` branch of `count_next` in `pkam_regs.sv`, which is reached (98.9%).
-- pundit_kam: the layout of the RTL with the read register has no figures yet (`make
-  pnr-kam` had not finished routing).
 - pundit_drum: a timing mark missing just before the reset pulse gives two SYNC faults
   (LONG, then LONG again right after resynchronization), and an extra pulse just before it
   EXTRA then SHORT, so the cut line is struck one revolution later. An extra pulse in the
