@@ -270,9 +270,10 @@ proof task and each mutant is one job. Test and mutant builds go through ccache 
   surviving mutant. pundit_boot is not in them yet.
 
 `.ci/run` runs the command above and ends with its wall time and an `N passed, N failed`
-line. Measured by `.ci/run` on a clean clone with an empty HOME on this 8-core machine:
-2,149 s, 1,047 passed, 0 failed, with two layouts running beside it (load average 15 to
-24); the half-hour aim is not shown (see known issues). Tools used: Verilator 5.052 (with `verilator_coverage`), Yosys with
+line. Measured by `.ci/run` on a clean clone with an empty HOME on this 8-core machine,
+with nothing else running: 535 s, 1,079 passed, 0 failed (within the half-hour aim; an
+earlier run of the same checks with a layout routing beside it took 740 s). Tools used:
+Verilator 5.052 (with `verilator_coverage`), Yosys with
 `read_slang`, SymbiYosys with abc pdr and smtbmc (bitwuzla), eqy, slang, Verible, g++,
 ccache, GNU make and Python 3 (its standard library only). Outside the per-landing checks:
 `make pnr` and `make pnr-<block>` (OpenROAD flow scripts in `$FLOW_HOME`; each then reads
@@ -307,10 +308,10 @@ pundit_calc:
 
 CI:
 
-- `.ci/run` took 2,149 s (35.8 minutes) against the half-hour aim, measured with two
-  layouts running on the same 8 cores; no run on a quiet machine was made. The mutants
-  (161 builds and runs) and the slowest proofs (kam's `commit_whole_w8`, about 8 minutes)
-  set the wall time.
+- The CI command's wall time depends on the load beside it: 535 s on a quiet machine,
+  740 s with one layout routing, and 2,149 s was measured once with two layouts running
+  (load average 15 to 24), over the half-hour aim. The mutants and the slowest proofs
+  (kam's `commit_whole_w8`) set it.
 
 Companion blocks:
 
