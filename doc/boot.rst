@@ -683,8 +683,9 @@ a record's extent              the header at word p: p + 1 + COUNT + 3 <= TOTAL_
 LAUNCH_ADDR's word address     below WIN
 ============================== ============================================================
 
-Malformed, exactly: one of the following, found at the pop of the word named; STATUS.DETAIL
-gets the lowest code that applies to that word, and the first malformed word ends the boot.
+Malformed, exactly: one of the following, found at the pop of the word named; the first
+malformed word ends the boot. STATUS.DETAIL shows the lowest code that applies to that word,
+from the edge at which the boot ends, with CAUSE MALFORMED; it reads 0 until then.
 
 ==== ================ =============== =============================================================
 code detail           word            condition
@@ -912,15 +913,16 @@ REBOOT (the sequencer raises no ``req`` then).
 Command unit
 ------------
 
-The host writes FLASH_ADDR (and the buffer, for a program), then CMD. A command accepted
-at edge A sets CMD_BUSY at A; the unit starts its first frame in the clock after A, so CS
-falls at max(A + 1, E_cs + CS_HIGH'). A frame *ends* in the first clock in which the engine
-is idle and every data word of the frame was taken at an earlier edge (the command unit
-takes each word in the clock it is valid, and only while bytes of the frame remain to
-come; its count of them stops at zero); the next frame's ``start`` is in that clock, or
-the command completes at the edge ending it (CMD_BUSY falls, CMD_DONE or CMD_TIMEOUT sets).
-For a frame with data in, whose last word is popped at E_L + SDLY + 3, that clock ends at
-max(E_cs, E_L + SDLY + 3) + 1; for one without, at E_cs + 1.
+The host writes FLASH_ADDR (and the buffer, for a program), then CMD. A command other than
+REBOOT accepted at edge A sets CMD_BUSY at A (a REBOOT sets BOOT_BUSY instead); the unit
+starts its first frame in the clock after A, so CS falls at max(A + 1, E_cs + CS_HIGH'). A
+frame *ends* in the first clock in which the engine is idle and every data word of the frame
+was taken at an earlier edge (the command unit takes each word in the clock it is valid, and
+only while bytes of the frame remain to come; its count of them stops at zero); the next
+frame's ``start`` is in that clock, or the command completes at the edge ending it (CMD_BUSY
+falls, CMD_DONE or CMD_TIMEOUT sets). For a frame with data in, whose last word is popped at
+E_L + SDLY + 3, that clock ends at max(E_cs, E_L + SDLY + 3) + 1; for one without, at
+E_cs + 1.
 
 =================== ============================================== ==============================
 CMD.OP              frames                                         result
@@ -937,6 +939,11 @@ CMD.OP              frames                                         result
                                                                    values; RESULT holds
 7 REBOOT            none: the boot sequence from START             boot status, BOOT_* causes
 =================== ============================================== ==============================
+
+RESULT loads at the edge that takes the data word of a READ_ID frame (its three bytes at
+once) or of a status frame, that is a READ_STATUS or a busy poll (the status in 7:0, bits
+23:8 zero). Each poll of a program or an erase loads it, so after CMD_DONE or CMD_TIMEOUT
+it holds the last poll's status; no other frame changes it.
 
 The unit sends no WRITE ENABLE of its own: the host sends it before a program or an erase,
 as the part clears its latch after each. Buffer byte i sits in buffer word i / 4, lane
@@ -989,7 +996,7 @@ Byte addresses in the 4 KiB window. Fields not listed read 0 and are ignored on 
      - 3
      - CMD_BUSY
      - R
-     - a host command runs; 0
+     - a host command other than REBOOT runs (a REBOOT shows in BOOT_BUSY); 0
    * -
      -
      - 7:4
@@ -1091,13 +1098,14 @@ Byte addresses in the 4 KiB window. Fields not listed read 0 and are ignored on 
      - 3:0
      - OP
      - R/W
-     - write: start command OP (``cmd_op_e``); read: the last accepted OP; 0
+     - write: start command OP (``cmd_op_e``); read: the OP of the last accepted CMD write; 0
    * -
      -
      - 24:16
      - LEN
      - R/W
-     - bytes for PAGE_PROGRAM and READ, 1 .. 256; read: the last accepted LEN; 0
+     - bytes for PAGE_PROGRAM and READ, 1 .. 256; read: the LEN field of the last accepted
+       CMD write, whatever its OP, even one that takes no length; 0
    * - 0x01C
      - FLASH_ADDR
      - 23:0

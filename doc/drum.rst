@@ -94,18 +94,19 @@ queued in black.
    hammer_o[3] ___________________/‾‾‾‾\_______________________________________________________
    hammer_o[1] _____________________________________/‾‾‾‾\_____________________________________
    hammer_o[2] ________________________________________________________________________________
-   color_o   ‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾\__________________________________________
-   feed_o    __________________________________________/‾‾‾‾‾‾‾‾‾‾‾\___________________________
+   color_o   ‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾\___________________________________
+   feed_o    ______________________________________________/‾‾‾‾‾‾‾\___________________________
    motor_o   ‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾
-   state     ARMED|PRINT ..............................| FEED      |RDY|ARMED|PRINT ..........
-   bank A    PRINTING .................................| FREE (host reloads it) ...............
+   state     ARMED|PRINT ..................................| FEED  |RDY|ARMED|PRINT ..........
+   bank A    PRINTING .....................................| FREE (host reloads it) ...........
    bank B    QUEUED ...................................................|PRINTING ............
 
-The line ends when its last hammer goes off: the bank is released, LINE_DONE sets and the
-feed pulses. The next line is armed (colour set, bank printing) when the feed ends and
-starts at the next reset pulse. A drum with fewer characters than timing pulses, or a
-blank sector for the feed, is programmed as the full pulse count with "no print" on the
-unused positions.
+The line ends once its last hammer is back at 0 and MIN_INTERVAL clocks have passed since
+the last timing pulse before that (X = max(X0, E + MIN_INTERVAL), *Line sequencer*): the
+bank is released, LINE_DONE sets and the feed pulses. The next line is armed (colour set,
+bank printing) when the feed ends and starts at the next reset pulse. A drum with fewer
+characters than timing pulses, or a blank sector for the feed, is programmed as the full
+pulse count with "no print" on the unused positions.
 
 Block diagram
 -------------

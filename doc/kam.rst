@@ -763,9 +763,13 @@ A lock (``lock_set``) at edge L moves the controller to LOCKED from any state. T
 before L is an ordinary clock of its state: its write lands at L and its counts count; only
 the next state is LOCKED instead, and neither READY nor MEMORY_LOST sets at L. A check or
 scrub fetch made at L is dropped in the first LOCKED clock: no write, no count, no cause; a
-host read fetched at L is answered in LOCKED (see `Power fail`_). A clear cut
-short leaves the signature invalid, so the next warm start finds MEMORY_LOST; a check cut
-short leaves the memory for the next warm start to check again.
+host read fetched at L is answered in LOCKED (see `Power fail`_). A clear cut short after
+its first write and before its last leaves the signature invalid, so the next warm start
+finds MEMORY_LOST. A warm reset (``rst_i``) at a clear's first edge, the edge after the one
+that starts the clear, comes before that first write, as no storage write happens at a reset
+edge: the check it starts finds the storage as the clear found it. After a host CLEAR that
+is the old words, KEPT if they pass; after a failed check, the same words, which fail again.
+A check cut short leaves the memory for the next warm start to check again.
 
 Host access
 -----------
