@@ -1302,17 +1302,21 @@ named seeds, at ADDR_W 12 and 18 (15 for lint and elab), with:
    * - reset_in_boot
      - reset at random edges of every sequencer state and engine phase (pause, CS-high
        wait, stop), in a transfer: CS high and CYC low in the clock after the reset edge,
-       the boot restarts and succeeds
-   * - commands
+       the boot restarts and succeeds; a reset inside each flash command (CMD_BUSY 0 after)
+   * - commands, poll_limit
      - READ_ID, READ_STATUS, WRITE_ENABLE, PAGE_PROGRAM (LEN 1, 3, 255, 256; page crossing
-       refused), SECTOR_ERASE, READ (LEN 1 .. 256, single and quad, short last words); busy
-       poll spacing, POLL_LIMIT 1 and small values with a stuck-busy part; a part that
-       answers nothing; a field update (erase, program a new image, REBOOT) and reset inside
-       a program and an erase
-   * - registers, refused, interrupts, bus
-     - reset values, read-back, unlisted bits 0; every refusal of `Refused accesses`_ with no
-       side effect; causes, enables, W1C against a same-edge set; back-to-back and dropped
-       cycles (``pcom_wb_checker``)
+       refused, CMD keeping the program accepted before it), SECTOR_ERASE, READ (LEN 1 .. 256,
+       single and quad, short last words), each command's OP and LEN read back from CMD
+       while it runs and after CMD_BUSY falls; busy poll spacing, POLL_LIMIT 1 and small
+       values with a stuck-busy part; a part that answers nothing; a field update (erase,
+       program a new image, REBOOT; CMD reads REBOOT after its boot)
+   * - registers
+     - reset values, read-back, unlisted bits 0; CMD reads the OP and LEN of the last
+       accepted write for OP 1 .. 7 (REBOOT during and after its boot), with LEN 0, in range,
+       and up to 511 for the OPs that take none; every refusal of `Refused accesses`_ with no
+       side effect, CMD kept through the OP and LEN refusals after an accepted command and
+       through a valid command written while CMD_BUSY and while BOOT_BUSY; causes, enables,
+       W1C against a same-edge set; back-to-back and dropped cycles (``pcom_wb_checker``)
    * - random
      - named seeds ``boot_mix_a``, ``boot_mix_b``, ``boot_mix_c``: random images, DIV,
        SDLY inside the model's window, slave waits, ERR and silence, commands, resets

@@ -14,14 +14,20 @@ constexpr uint64_t CMD_BUDGET = 200000;
 
 uint32_t cmd_word(unsigned op, unsigned len) { return op | (len << 16); }
 
-// Runs one command and waits for CMD_BUSY to fall; true when it was accepted.
+// Runs one command and waits for CMD_BUSY to fall; true when it was accepted. CMD reads the
+// accepted OP and LEN from acceptance on (a read is allowed while CMD_BUSY) and after the end.
 bool run_cmd(Harness& h, unsigned op, unsigned len = 0, uint32_t addr = 0) {
   h.set(ADDR_FLASH_ADDR, addr);
-  if (!h.write(ADDR_CMD, cmd_word(op, len))) {
+  const uint32_t word = cmd_word(op, len);
+  if (!h.write(ADDR_CMD, word)) {
     h.fail("command " + std::to_string(op) + " refused");
     return false;
   }
-  return h.wait_cmd_end(CMD_BUDGET);
+  const std::string what = "CMD read-back of " + hex(word);
+  h.expect_eq(what + " after acceptance", word & CMD_MASK, h.get(ADDR_CMD));
+  const bool ended = h.wait_cmd_end(CMD_BUDGET);
+  h.expect_eq(what + " after CMD_BUSY fell", word & CMD_MASK, h.get(ADDR_CMD));
+  return ended;
 }
 
 Harness* idle_harness(uint64_t seed, const char* name, const FlashConfig& flash = FlashConfig{}) {
@@ -160,9 +166,9 @@ PBOOT_TEST(commands) {
   // A program without WRITE_ENABLE does nothing in the part; the command still completes.
   run_cmd(h, CMD_PAGE_PROGRAM, 4, base);
   h.expect_eq("program without WRITE_ENABLE", 0xFF, h.flash().byte(base));
-  // Page crossing refused, with no side effect.
+  // Page crossing refused, with no side effect: CMD keeps the program just accepted.
   h.set(ADDR_FLASH_ADDR, base + 0xF0);
-  const uint32_t cmd_before = h.get(ADDR_CMD);
+  const uint32_t cmd_before = cmd_word(CMD_PAGE_PROGRAM, 4) & CMD_MASK;
   frames = h.spi().frames().size();
   if (h.write(ADDR_CMD, cmd_word(CMD_PAGE_PROGRAM, 17))) h.fail("page crossing accepted");
   h.clock(200);
@@ -196,6 +202,8 @@ PBOOT_TEST(commands) {
   const BootMark m = reboot(h);
   const BootEnd end = run_boot(h, m, boot_budget(h, static_cast<unsigned>(image.size())));
   check_boot(h, m, end, {predict_try(image, ADDR_W)}, "field update");
+  h.expect_eq("field update: CMD after the boot", cmd_word(CMD_REBOOT, 0) & CMD_MASK,
+              h.get(ADDR_CMD));
   h.report(failures, notes);
 }
 
@@ -245,7 +253,7 @@ PBOOT_TEST(registers) {
   struct Reg {
     uint32_t addr;
     uint32_t reset;
-    uint32_t mask;  // 0: read-only
+    uint32_t mask;  // 0: not written here (read-only, or CMD, whose write starts a command)
   };
   const Reg regs[] = {{ADDR_STATUS, 0, 0},
                       {ADDR_CTRL, ctrl_reset, CTRL_MASK},
@@ -284,6 +292,36 @@ PBOOT_TEST(registers) {
                        cmd_word(CMD_PAGE_PROGRAM, 300)})
     if (h.write(ADDR_CMD, bad)) h.fail("CMD " + hex(bad) + " accepted");
   h.expect_eq("CMD after refused writes", 0, h.get(ADDR_CMD));
+  // CMD read-back: the OP and LEN of the last accepted write, LEN whatever the OP (above 256
+  // for the OPs that take none, and back to 0), unlisted bits 0.
+  const uint32_t unlisted = ~CMD_MASK;
+  h.set(ADDR_CMD, unlisted | cmd_word(CMD_READ_ID, 0x155));
+  h.expect_eq("CMD read-back with unlisted bits written", cmd_word(CMD_READ_ID, 0x155),
+              h.get(ADDR_CMD));
+  h.wait_cmd_end(CMD_BUDGET);
+  h.expect_eq("CMD read-back with unlisted bits written, after CMD_BUSY fell",
+              cmd_word(CMD_READ_ID, 0x155), h.get(ADDR_CMD));
+  const uint32_t page = 0x020000;
+  const struct {
+    unsigned op;
+    unsigned len;
+    uint32_t addr;
+  } accepted[] = {{CMD_READ_ID, 300, 0},
+                  {CMD_READ_STATUS, 511, 0},
+                  {CMD_WRITE_ENABLE, 0, 0},
+                  {CMD_WRITE_ENABLE, 33, 0},
+                  {CMD_PAGE_PROGRAM, 200, page + 0x10},
+                  {CMD_SECTOR_ERASE, 256, page},
+                  {CMD_READ, 77, page + 0x10}};
+  for (const auto& c : accepted) run_cmd(h, c.op, c.len, c.addr);
+  // Refusals after an accepted command: CMD keeps its OP and LEN.
+  const uint32_t last_cmd = cmd_word(CMD_READ, 77) & CMD_MASK;
+  for (uint32_t bad : {cmd_word(0, 0), cmd_word(8, 0), cmd_word(15, 0), cmd_word(CMD_READ, 0),
+                       cmd_word(CMD_READ, 257), cmd_word(CMD_PAGE_PROGRAM, 0),
+                       cmd_word(CMD_PAGE_PROGRAM, 300)})
+    if (h.write(ADDR_CMD, bad)) h.fail("CMD " + hex(bad) + " accepted after a command");
+  h.expect_eq("CMD after refused writes that follow a command", last_cmd, h.get(ADDR_CMD));
+  h.set(ADDR_FLASH_ADDR, 0);
   // Buffer byte lanes, then refusals while a command runs (a long erase).
   h.set(ADDR_BUF, 0x11223344);
   if (!h.write(ADDR_BUF, 0xAABBCCDD, 0x5)) h.fail("buffer byte write refused");
@@ -296,17 +334,30 @@ PBOOT_TEST(registers) {
   if (h.write(ADDR_BUF + 8, 1)) h.fail("buffer write while CMD_BUSY ACKed");
   for (uint32_t addr : {ADDR_CTRL, ADDR_TIMING, ADDR_POLL_LIMIT, ADDR_FLASH_ADDR, ADDR_CMD})
     if (h.write(addr, 0)) h.fail("write to " + hex(addr) + " while CMD_BUSY ACKed");
+  // A valid command is refused too: accepted, it would load CMD with its OP and LEN.
+  const uint32_t erase_cmd = cmd_word(CMD_SECTOR_ERASE, 0) & CMD_MASK;
+  if (h.write(ADDR_CMD, cmd_word(CMD_READ_ID, 5))) h.fail("READ_ID while CMD_BUSY ACKed");
+  h.expect_eq("CMD while CMD_BUSY after a refused READ_ID", erase_cmd, h.get(ADDR_CMD));
+  h.expect_eq("CMD_BUSY through the refusals", ST_CMD_BUSY, h.status() & ST_CMD_BUSY);
   h.wait_cmd_end(CMD_BUDGET);
+  h.expect_eq("CMD after the erase and the refused READ_ID", erase_cmd, h.get(ADDR_CMD));
   h.expect_eq("buffer after refused write", 0x11BB33DD, h.get(ADDR_BUF));
   h.expect_eq("CTRL after refused writes", ctrl_reset, h.get(ADDR_CTRL));
   // Refusals while BOOT_BUSY.
   h.load_image(build_image({{0x10, std::vector<uint32_t>(20, 7)}}, 0x200, 0x100));
-  h.write(ADDR_CMD, CMD_REBOOT);
+  // A REBOOT with a LEN it does not use: CMD reads both during and after the boot.
+  const uint32_t reboot_cmd = cmd_word(CMD_REBOOT, 33) & CMD_MASK;
+  if (!h.write(ADDR_CMD, cmd_word(CMD_REBOOT, 33))) h.fail("REBOOT with LEN 33 refused");
   h.clock(40);
   for (uint32_t addr : {ADDR_CTRL, ADDR_TIMING, ADDR_POLL_LIMIT, ADDR_FLASH_ADDR, ADDR_CMD})
     if (h.write(addr, 0)) h.fail("write to " + hex(addr) + " while BOOT_BUSY ACKed");
+  // A valid command is refused too: a REBOOT sets BOOT_BUSY, not CMD_BUSY.
+  if (h.write(ADDR_CMD, cmd_word(CMD_READ_ID, 5))) h.fail("READ_ID while BOOT_BUSY ACKed");
+  h.expect_eq("CMD while BOOT_BUSY after a refused READ_ID", reboot_cmd, h.get(ADDR_CMD));
   if (!h.read(ADDR_STATUS, data)) h.fail("STATUS read during a boot refused");
+  h.expect_eq("BOOT_BUSY through the refusals", ST_BOOT_BUSY, data & ST_BOOT_BUSY);
   h.wait_boot_end(100000);
+  h.expect_eq("CMD after the REBOOT's boot", reboot_cmd, h.get(ADDR_CMD));
   // Interrupts: enables per cause, W1C.
   h.set(ADDR_IRQ_CAUSE, IRQ_MASK);
   h.set(ADDR_IRQ_EN, 0);
