@@ -1313,10 +1313,11 @@ named seeds, at ADDR_W 12 and 18 (15 for lint and elab), with:
    * - registers
      - reset values, read-back, unlisted bits 0; CMD reads the OP and LEN of the last
        accepted write for OP 1 .. 7 (REBOOT during and after its boot), with LEN 0, in range,
-       and up to 511 for the OPs that take none; every refusal of `Refused accesses`_ with no
-       side effect, CMD kept through the OP and LEN refusals after an accepted command and
-       through a valid command written while CMD_BUSY and while BOOT_BUSY; causes, enables,
-       W1C against a same-edge set; back-to-back and dropped cycles (``pcom_wb_checker``)
+       and up to 511 for the OPs that take none; the refusals of `Refused accesses`_ with no
+       side effect (the SEL rule on FLASH_ADDR only; no write in the strap window), CMD kept
+       through the OP and LEN refusals after an accepted command and through a valid command
+       written while CMD_BUSY and while BOOT_BUSY; causes, enables, W1C against a same-edge
+       set; back-to-back and dropped cycles (``pcom_wb_checker``)
    * - random
      - named seeds ``boot_mix_a``, ``boot_mix_b``, ``boot_mix_c``: random images, DIV,
        SDLY inside the model's window, slave waits, ERR and silence, commands, resets

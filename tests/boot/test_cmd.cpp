@@ -14,8 +14,9 @@ constexpr uint64_t CMD_BUDGET = 200000;
 
 uint32_t cmd_word(unsigned op, unsigned len) { return op | (len << 16); }
 
-// Runs one command and waits for CMD_BUSY to fall; true when it was accepted. CMD reads the
-// accepted OP and LEN from acceptance on (a read is allowed while CMD_BUSY) and after the end.
+// Runs one command and waits for CMD_BUSY to fall; true when it was accepted and ended within
+// the budget. CMD reads the accepted OP and LEN while CMD_BUSY (a register read is allowed
+// then) and after the end.
 bool run_cmd(Harness& h, unsigned op, unsigned len = 0, uint32_t addr = 0) {
   h.set(ADDR_FLASH_ADDR, addr);
   const uint32_t word = cmd_word(op, len);
@@ -25,10 +26,17 @@ bool run_cmd(Harness& h, unsigned op, unsigned len = 0, uint32_t addr = 0) {
   }
   const std::string what = "CMD read-back of " + hex(word);
   h.expect_eq(what + " after acceptance", word & CMD_MASK, h.get(ADDR_CMD));
+  h.expect_eq(what + ": CMD_BUSY after that read", ST_CMD_BUSY, h.status() & ST_CMD_BUSY);
   const bool ended = h.wait_cmd_end(CMD_BUDGET);
   h.expect_eq(what + " after CMD_BUSY fell", word & CMD_MASK, h.get(ADDR_CMD));
   return ended;
 }
+
+// CMD writes the OP and LEN rules refuse whatever else is set.
+const uint32_t BAD_CMD_WORDS[] = {cmd_word(0, 0),           cmd_word(8, 0),
+                                  cmd_word(15, 0),          cmd_word(CMD_READ, 0),
+                                  cmd_word(CMD_READ, 257),  cmd_word(CMD_PAGE_PROGRAM, 0),
+                                  cmd_word(CMD_PAGE_PROGRAM, 300)};
 
 Harness* idle_harness(uint64_t seed, const char* name, const FlashConfig& flash = FlashConfig{}) {
   BenchConfig config;
@@ -253,7 +261,7 @@ PBOOT_TEST(registers) {
   struct Reg {
     uint32_t addr;
     uint32_t reset;
-    uint32_t mask;  // 0: not written here (read-only, or CMD, whose write starts a command)
+    uint32_t mask;  // 0: not written back here (read-only, W1C, or CMD: it starts a command)
   };
   const Reg regs[] = {{ADDR_STATUS, 0, 0},
                       {ADDR_CTRL, ctrl_reset, CTRL_MASK},
@@ -287,9 +295,7 @@ PBOOT_TEST(registers) {
   h.expect_eq("FLASH_ADDR after refused writes", 0, h.get(ADDR_FLASH_ADDR));
   for (uint32_t addr : {ADDR_STATUS, ADDR_RESULT, ADDR_CRC, ADDR_PROGRESS})
     if (h.write(addr, 0xFFFFFFFF)) h.fail("write to read-only " + hex(addr) + " ACKed");
-  for (uint32_t bad : {cmd_word(0, 0), cmd_word(8, 0), cmd_word(15, 0), cmd_word(CMD_READ, 0),
-                       cmd_word(CMD_READ, 257), cmd_word(CMD_PAGE_PROGRAM, 0),
-                       cmd_word(CMD_PAGE_PROGRAM, 300)})
+  for (uint32_t bad : BAD_CMD_WORDS)
     if (h.write(ADDR_CMD, bad)) h.fail("CMD " + hex(bad) + " accepted");
   h.expect_eq("CMD after refused writes", 0, h.get(ADDR_CMD));
   // CMD read-back: the OP and LEN of the last accepted write, LEN whatever the OP (above 256
@@ -311,16 +317,15 @@ PBOOT_TEST(registers) {
                   {CMD_WRITE_ENABLE, 0, 0},
                   {CMD_WRITE_ENABLE, 33, 0},
                   {CMD_PAGE_PROGRAM, 200, page + 0x10},
-                  {CMD_SECTOR_ERASE, 256, page},
+                  {CMD_SECTOR_ERASE, 256, page},  // the program cleared WEL: the part ignores it
                   {CMD_READ, 77, page + 0x10}};
   for (const auto& c : accepted) run_cmd(h, c.op, c.len, c.addr);
   // Refusals after an accepted command: CMD keeps its OP and LEN.
   const uint32_t last_cmd = cmd_word(CMD_READ, 77) & CMD_MASK;
-  for (uint32_t bad : {cmd_word(0, 0), cmd_word(8, 0), cmd_word(15, 0), cmd_word(CMD_READ, 0),
-                       cmd_word(CMD_READ, 257), cmd_word(CMD_PAGE_PROGRAM, 0),
-                       cmd_word(CMD_PAGE_PROGRAM, 300)})
+  for (uint32_t bad : BAD_CMD_WORDS)
     if (h.write(ADDR_CMD, bad)) h.fail("CMD " + hex(bad) + " accepted after a command");
   h.expect_eq("CMD after refused writes that follow a command", last_cmd, h.get(ADDR_CMD));
+  // The erase below runs at sector 0; the commands above left FLASH_ADDR in their page.
   h.set(ADDR_FLASH_ADDR, 0);
   // Buffer byte lanes, then refusals while a command runs (a long erase).
   h.set(ADDR_BUF, 0x11223344);
