@@ -299,14 +299,9 @@ PBOOT_TEST(registers) {
     if (h.write(ADDR_CMD, bad)) h.fail("CMD " + hex(bad) + " accepted");
   h.expect_eq("CMD after refused writes", 0, h.get(ADDR_CMD));
   // CMD read-back: the OP and LEN of the last accepted write, LEN whatever the OP (above 256
-  // for the OPs that take none, and back to 0), unlisted bits 0.
-  const uint32_t unlisted = ~CMD_MASK;
-  h.set(ADDR_CMD, unlisted | cmd_word(CMD_READ_ID, 0x155));
-  h.expect_eq("CMD read-back with unlisted bits written", cmd_word(CMD_READ_ID, 0x155),
-              h.get(ADDR_CMD));
-  h.wait_cmd_end(CMD_BUDGET);
-  h.expect_eq("CMD read-back with unlisted bits written, after CMD_BUSY fell",
-              cmd_word(CMD_READ_ID, 0x155), h.get(ADDR_CMD));
+  // for the OPs that take none, and back to 0), unlisted bits 0: the first write sets bits
+  // 15:4 and 31:25 too.
+  run_cmd(h, CMD_READ_ID | 0xFFF0u, 0x155u | 0xFE00u);
   const uint32_t page = 0x020000;
   const struct {
     unsigned op;
