@@ -370,6 +370,6 @@ Companion blocks:
   levels of logic, by design, unmeasured until `make pnr-boot` finishes. Three
   refusals are made by no test in a way that would show a side effect on CMD: a page
   crossing is refused only after a program of the same OP, the SEL rule is exercised on
-  FLASH_ADDR only, and no test writes a register in the strap window. One-line faults that
+  FLASH_ADDR only, and no test shows a write in the strap window refused. One-line faults that
   load CMD on such a refused write, or drop the strap window from the write lock, pass
   `make test-boot` (each run on a copy of the RTL).
