@@ -2016,25 +2016,38 @@ timer's ``state_q`` and ``count_q``, so that bind names four timers (COLUMNS = 4
 asserted, never assumed: a task passes only if they hold too. Without them abc pdr had not
 decided ``on_time_max``, ``on_time_exact`` or ``delay_exact`` after 300 s.
 
-One run of ``make formal-drum FORMAL_JOBS=4`` on this revision's RTL: 14 of 14 PASS in
-1 min 44 s; per task (clock seconds, four at a time on a shared machine):
+``done_once`` proves two more in the same run (``hb_*``): a PRINTING bank is the one the
+line buffer's printing-bank register names, in ARMED or PRINT only, and a bank whose line
+has ended since its arm is no longer PRINTING. They read ``u_lbuf.print_q`` and are
+asserted, never assumed; ``done_once`` follows from the second. Without them the task's run
+time varied from run to run, as sby runs abc pdr with its anytime schedule (``pdr -l``),
+whose course differs between runs of one model: 57 to 102 s in twelve runs side by side on
+this machine, and more than 300 s once beside the rest of ``make ci``. With them, twelve
+runs side by side took 6 to 8 s each.
+
+One run of ``make formal-drum FORMAL_JOBS=4`` on this revision: 14 of 14 PASS in 42 s; per
+task (clock seconds, four at a time on a shared machine):
 
 =============================== ===== =============================== =====
 task                            s     task                            s
 =============================== ===== =============================== =====
-busy_le_max_simul               24    queue_kept                      14
-on_time_max                     49    printing_kept                   17
-on_time_exact                   43    done_once                       33
-delay_exact                     67    strike_once                     15
-no_hammer_outside_print         12    no_queue_at_flush               15
-outputs_off_after_stop          15    events_exclusive                11
-sync_cuts_hammers               15    no_done_on_sync                 15
+busy_le_max_simul               7     queue_kept                      10
+on_time_max                     15    printing_kept                   7
+on_time_exact                   21    done_once                       8
+delay_exact                     26    strike_once                     8
+no_hammer_outside_print         6     no_queue_at_flush               6
+outputs_off_after_stop          8     events_exclusive                6
+sync_cuts_hammers               7     no_done_on_sync                 8
 =============================== ===== =============================== =====
 
 The proofs are not vacuous: on copies of the RTL with a planted fault (never in the
 product), ON_TIME loaded for ON_TIME - 1 fails ``on_time_max`` and ``on_time_exact`` (a
 line is printing 30 clocks from reset), a DELAY wait one clock short fails ``delay_exact``,
-and the release of bank NEXT instead of the printing bank fails ``queue_kept``.
+and the release of bank NEXT instead of the printing bank fails ``queue_kept``. Each of
+three faults that break ``done_once``'s own property (checked without the ``hb_*``
+invariants: each fails ``p_done_once``) fails the task with them, on an ``hb_*`` invariant:
+the release of bank NEXT, a line end that releases no bank, and a printing-bank register
+not loaded at an arm.
 
 The twins, ``tests/drum/checkers/pdrum_formal_twins.sv`` bound by
 ``pdrum_formal_twins_bind.sv``, state every property again as a concurrent assertion

@@ -1,6 +1,7 @@
 # pundit_drum proofs: the whole top at COLUMNS 4 with tp_i, rp_i and the Wishbone inputs free
 # (classic master assumed), reset free after the first clock; one task per property. The three
-# timing tasks also prove the invariants h_* that their induction rests on.
+# timing tasks also prove the invariants h_* that their induction rests on, and done_once the
+# invariants hb_* that its induction rests on.
 [tasks]
 busy_le_max_simul
 on_time_max
@@ -37,7 +38,7 @@ sync_cuts_hammers: chformal -assert -remove t:$check c:*.p_sync_cuts_hammers %d
 no_done_on_sync: chformal -assert -remove t:$check c:*.p_no_done_on_sync %d
 queue_kept: chformal -assert -remove t:$check c:*.p_queue_kept %d
 printing_kept: chformal -assert -remove t:$check c:*.p_printing_kept %d
-done_once: chformal -assert -remove t:$check c:*.p_done_once %d
+done_once: chformal -assert -remove t:$check c:*.p_done_once c:*.hb_* %u %d
 strike_once: chformal -assert -remove t:$check c:*.p_strike_once %d
 no_queue_at_flush: chformal -assert -remove t:$check c:*.p_no_queue_at_flush %d
 events_exclusive: chformal -assert -remove t:$check c:*.p_events_exclusive %d

@@ -53,7 +53,9 @@ module pdrum_formal_props
     input logic                                        pick,
     input logic         [    COLUMNS-1:0]              todo,
     input pulse_state_e [    COLUMNS-1:0]              timer_state,
-    input logic         [    COLUMNS-1:0][DELAY_W-1:0] timer_count
+    input logic         [    COLUMNS-1:0][DELAY_W-1:0] timer_count,
+    // For the invariants done_once rests on: the line buffer's printing-bank register.
+    input logic         [ BANK_IDX_W-1:0]              print_bank
 );
 
   localparam int WORD_ADDR_W = ADDR_W - WORD_LSB;
@@ -167,6 +169,8 @@ module pdrum_formal_props
   logic [    COLUMNS-1:0] inv_on_count;
   logic [    COLUMNS-1:0] inv_on_left;
   logic [    COLUMNS-1:0] inv_wait;
+  logic [  NUM_BANKS-1:0] inv_print_bank;
+  logic [  NUM_BANKS-1:0] inv_done_not_printing;
 
   always_comb begin
     busy_count = '0;
@@ -202,6 +206,12 @@ module pdrum_formal_props
           || (bank_state[bank_idx] == BANK_FREE && (done_q || flush_q));
       ok_done_once[bank_idx] = !(line_done && bank_state[bank_idx] == BANK_PRINTING
           && done_since_arm_q[bank_idx]);
+      // A PRINTING bank is the printing-bank register's, in ARMED or PRINT only; a bank whose
+      // line has ended since its arm is no longer PRINTING.
+      inv_print_bank[bank_idx] = bank_state[bank_idx] != BANK_PRINTING
+          || (print_bank == BANK_IDX_W'(bank_idx) && (state == SEQ_ARMED || state == SEQ_PRINT));
+      inv_done_not_printing[bank_idx] = !(done_since_arm_q[bank_idx]
+          && bank_state[bank_idx] == BANK_PRINTING);
     end
   end
 
@@ -234,8 +244,9 @@ module pdrum_formal_props
       p_no_queue_at_flush : assert (!(queue_we && flush));
       p_events_exclusive : assert (!(sync_err && (tp_event || rev_start)));
     end
-    // Invariants of every state from the first clock on, reset clocks included: the timing
-    // tasks prove them together with their property, which makes the induction short.
+    // Invariants of every state after the first clock, reset clocks included: the timing
+    // tasks prove h_*, and done_once proves hb_*, in the same run as their property, which
+    // makes the induction short.
     if (past_valid_q) begin
       h_hammer_on : assert (inv_hammer_on == '1);
       h_state_used : assert (inv_state_used == '1);
@@ -249,6 +260,8 @@ module pdrum_formal_props
       h_pick_event : assert (!pick || tp_event_q);
       h_pick_edge : assert (!pick || tp_rise_q2);
       h_event_edge : assert (!tp_event || tp_rise_q);
+      hb_print_bank : assert (inv_print_bank == '1);
+      hb_done_not_printing : assert (inv_done_not_printing == '1);
     end
   end
 
@@ -310,5 +323,6 @@ bind pundit_drum pdrum_formal_props #(
       u_sched.g_timer[2].u_timer.count_q,
       u_sched.g_timer[1].u_timer.count_q,
       u_sched.g_timer[0].u_timer.count_q
-    })
+    }),
+    .print_bank(u_lbuf.print_q)
 );
