@@ -1925,6 +1925,11 @@ each an unbounded proof with ``abc pdr``.
   ``p_locked_sticky``, ``p_ready_clean_check`` and ``p_commit_whole`` look at the edge after
   a clock without reset and are checked in every clock; the others outside reset.
   ``p_tag_owner`` also asks owner HOST for the host's write-back.
+* Two tasks also prove, in the same run, the lemmas their induction rests on, asserted and
+  never assumed: ``ready_clean_check`` that in CHECK the controller's failure flag equals
+  the checker flop (``l_check_failed``); ``commit_whole`` that the watched entry still
+  holds its last value unless the last edge wrote it (``l_commit_kept``, over a checker
+  flop) and that a commit's clock writes nothing but ``host_idx`` (``l_commit_one_write``).
 
 =========================== ============ ============
 property                    WORDS = 8    WORDS = 64
@@ -1943,8 +1948,11 @@ property                    WORDS = 8    WORDS = 64
 
 ``p_commit_whole`` at WORDS = 64 is not one of the tasks: there the solver blocks the
 committed and the watched entry one entry and bit pair at a time and did not finish in
-five minutes. Wall-clock times of the 19 tasks on a loaded eight-core machine: 261 s for
-``p_commit_whole``, 122 s for ``p_ready_clean_check`` at WORDS = 64, 9 to 37 s for each
+five minutes. At WORDS = 8 the invariant abc pdr finds is still about 3,000 such clauses
+with the lemmas (about 5,200 without), most of them the property restated bit by bit, so
+this task stays the slowest.
+One run of ``make formal-kam FORMAL_JOBS=3``: 19 of 19 PASS in 2 min 16 s; wall-clock 134 s
+for ``p_commit_whole``, 14 s for ``p_ready_clean_check`` at WORDS = 64, 5 to 15 s for each
 other task.
 
 Each proof was also run on a copy of the RTL with one deliberate fault for its property

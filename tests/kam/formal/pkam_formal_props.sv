@@ -39,6 +39,7 @@ module pkam_formal_props
     input logic                           check_uncorr,
     input ctl_state_e                     state,
     input logic         [ENTRY_IDX_W-1:0] step,
+    input logic                           failed,
     input fetch_owner_e                   owner,
     input logic                           req,
     input logic                           refuse,
@@ -86,6 +87,8 @@ module pkam_formal_props
   code_t                   commit_code_q;
   logic  [ENTRY_IDX_W-1:0] watch_q;
   code_t                   watch_code_q;
+  // For the lemmas of p_commit_whole: the last edge did not write the watched entry.
+  logic                    watch_kept_q;
   // p_ready_clean_check: an uncorrectable entry counted since the check started.
   logic                    check_failed_q;
   logic                    was_check_q;
@@ -108,6 +111,7 @@ module pkam_formal_props
     held_dat_q <= wb_dat_i;
     watch_q <= watch_q;
     watch_code_q <= entries[watch_q];
+    watch_kept_q <= !(store_we && store_wr_idx == watch_q);
     commit_seen_q <= !reset && commit;
     commit_idx_q <= host_idx;
     commit_code_q <= spec_stored(enc_data, enc_idx) ^ inject_mask;
@@ -175,6 +179,18 @@ module pkam_formal_props
           || owner == FETCH_CHECK) && (!((req && window_read && !refuse && reads_storage)
           || writeback) || owner == FETCH_HOST) && (!scrub_done || owner == FETCH_SCRUB));
     end
+    // Lemmas: invariants of every state after the first clock, reset clocks included, each
+    // proved in the task whose induction it closes, never assumed.
+    if (past_valid_q) begin
+      // The check's failure flag and the checker's are set by the same check_uncorr and both
+      // cleared by a reset, the only way into CHECK; the check leaves CHECK when it clears.
+      l_check_failed : assert (state != CTL_CHECK || failed == check_failed_q);
+      // watch_code_q loads the watched entry at every edge, and an entry changes only at an
+      // edge that writes it.
+      l_commit_kept : assert (!watch_kept_q || entries[watch_q] == watch_code_q);
+      // A commit's clock has one write, and it goes to host_idx.
+      l_commit_one_write : assert (!commit_seen_q || watch_q == commit_idx_q || watch_kept_q);
+    end
   end
 
 endmodule
@@ -211,6 +227,7 @@ bind pundit_kam pkam_formal_props #(
     .check_uncorr (host_bus.check_uncorr),
     .state        (host_bus.state),
     .step         (u_ctrl.step_q),
+    .failed       (u_ctrl.failed_q),
     .owner        (u_ctrl.owner_q),
     .req          (reg_bus.req),
     .refuse       (reg_bus.refuse),

@@ -1,7 +1,9 @@
 # pundit_kam proofs: the whole top, storage and data in full, with the Wishbone inputs, por_i,
 # rst_i and pwr_fail_i free (classic master assumed, a reset in the first clock); one task per
 # property and WORDS, 8 and 64. commit_whole is proved at WORDS 8 only: at 64 the solver blocks
-# one state cube per entry and bit pair and does not finish within the time limit.
+# one state cube per entry and bit pair and does not finish within the time limit. The
+# commit_whole and ready_clean_check tasks also prove the lemmas l_commit_* and l_check_* that
+# their induction rests on.
 [tasks]
 no_write_locked_reset_w8
 commit_whole_w8
@@ -47,10 +49,10 @@ w8: read_slang --top pundit_kam -G WORDS=8 pkam_pkg.sv pcom_reg_if.sv pkam_store
 w64: read_slang --top pundit_kam -G WORDS=64 pkam_pkg.sv pcom_reg_if.sv pkam_store_if.sv pkam_enc_if.sv pkam_dec_if.sv pkam_host_if.sv pkam_scrub_if.sv pkam_pf_if.sv pcalc_sync2.sv pcom_wb_front.sv pkam_store.sv pkam_enc.sv pkam_dec.sv pkam_scrub.sv pkam_pfmon.sv pkam_ctrl.sv pkam_regs.sv pundit_kam.sv pkam_formal_twins_pkg.sv pkam_formal_props.sv
 prep -top pundit_kam
 no_write_locked_reset: chformal -assert -remove t:$check c:*.p_no_write_locked_reset %d
-commit_whole: chformal -assert -remove t:$check c:*.p_commit_whole %d
+commit_whole: chformal -assert -remove t:$check c:*.p_commit_whole c:*.l_commit_* %u %d
 clear_order: chformal -assert -remove t:$check c:*.p_clear_order %d
 scrub_yields: chformal -assert -remove t:$check c:*.p_scrub_yields %d
-ready_clean_check: chformal -assert -remove t:$check c:*.p_ready_clean_check %d
+ready_clean_check: chformal -assert -remove t:$check c:*.p_ready_clean_check c:*.l_check_* %u %d
 one_writer: chformal -assert -remove t:$check c:*.p_one_writer %d
 locked_sticky: chformal -assert -remove t:$check c:*.p_locked_sticky %d
 verdict: chformal -assert -remove t:$check c:*.p_verdict %d
