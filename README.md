@@ -312,6 +312,15 @@ CI:
   740 s with one layout routing, and 2,149 s was measured once with two layouts running
   (load average 15 to 24), over the half-hour aim. The mutants and the slowest proofs
   (kam's `commit_whole_w8`) set it.
+- A proof's run time differs between runs of one model and grows with the load beside it:
+  sby runs abc pdr with its anytime schedule (`pdr -l`). A task that passes its time limit
+  fails `make formal` though no counterexample exists; drum's `done_once` did so once
+  (more than 300 s; it now proves two invariants with its property and takes 6 to 8 s in
+  twelve runs side by side). Six runs of each of the slowest tasks, three at a time at
+  load average 7 to 9: kam's `commit_whole_w8` 144 to 152 s of its 600 s limit (it also
+  proves lemmas now); calc's `fwd_rd_d12` and `fwd_rs_d12` up to 80 and 74 s and vfd's
+  `anodes_stable_while_lit_g16` up to 78 s of 300 s; every other task measured under a
+  fifth of its limit. Not every task was measured this way.
 
 Companion blocks:
 
