@@ -43,6 +43,7 @@ strike_once: chformal -assert -remove t:$check c:*.p_strike_once %d
 no_queue_at_flush: chformal -assert -remove t:$check c:*.p_no_queue_at_flush %d
 events_exclusive: chformal -assert -remove t:$check c:*.p_events_exclusive %d
 select -assert-count 1 t:$check c:*.p_* %i
+done_once: select -assert-count 2 t:$check c:*.hb_* %i
 
 [files]
 ../../../rtl/drum/pdrum_pkg.sv

@@ -1,5 +1,6 @@
-// pkam_formal_props: the kam chapter's ten formal properties, bound into pundit_kam with the
-// Wishbone inputs, por_i, rst_i and pwr_fail_i free under the family's classic-master rule.
+// pkam_formal_props: the kam chapter's ten formal properties and three lemmas, bound into
+// pundit_kam with the Wishbone inputs, por_i, rst_i and pwr_fail_i free under the family's
+// classic-master rule.
 // Each property is one immediate assertion, checked outside reset unless it is about reset;
 // expected codewords come from pkam_formal_twins_pkg, written from the chapter.
 module pkam_formal_props

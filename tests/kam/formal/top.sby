@@ -59,6 +59,8 @@ verdict: chformal -assert -remove t:$check c:*.p_verdict %d
 tag_owner: chformal -assert -remove t:$check c:*.p_tag_owner %d
 read_wait: chformal -assert -remove t:$check c:*.p_read_wait %d
 select -assert-count 1 t:$check c:*.p_* %i
+commit_whole: select -assert-count 2 t:$check c:*.l_commit_* %i
+ready_clean_check: select -assert-count 1 t:$check c:*.l_check_* %i
 
 [files]
 ../../../rtl/kam/pkam_pkg.sv

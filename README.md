@@ -318,9 +318,9 @@ CI:
   (more than 300 s; it now proves two invariants with its property and takes 6 to 8 s in
   twelve runs side by side). Six runs of each of the slowest tasks, three at a time at
   load average 7 to 9: kam's `commit_whole_w8` 144 to 152 s of its 600 s limit (it also
-  proves lemmas now); calc's `fwd_rd_d12` and `fwd_rs_d12` up to 80 and 74 s and vfd's
-  `anodes_stable_while_lit_g16` up to 78 s of 300 s; every other task measured under a
-  fifth of its limit. Not every task was measured this way.
+  proves lemmas now); calc's `exec.fwd_rd_d12` and `exec.fwd_rs_d12` up to 80 and 74 s
+  and vfd's `drive.anodes_stable_while_lit_g16` up to 78 s of 300 s; every other task
+  measured under a fifth of its limit. Not every task was measured this way.
 
 Companion blocks:
 
