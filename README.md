@@ -316,10 +316,10 @@ CI:
   sby runs abc pdr with its anytime schedule (`pdr -l`). A task that passes its time limit
   fails `make formal` though no counterexample exists; drum's `done_once` did so once
   (more than 300 s; it now proves two invariants with its property and takes 6 to 8 s in
-  twelve runs side by side). Six runs of each of the slowest tasks, three at a time at
-  load average 7 to 9: kam's `commit_whole_w8` 144 to 152 s of its 600 s limit (it also
-  proves lemmas now); calc's `exec.fwd_rd_d12` and `exec.fwd_rs_d12` up to 80 and 74 s
-  and vfd's `drive.anodes_stable_while_lit_g16` up to 78 s of 300 s; every other task
+  twelve runs side by side). Six runs each, three at a time: kam's `commit_whole_w8`,
+  which now proves lemmas too, 144 to 152 s of its 600 s limit; at load average 4 to 9,
+  calc's `exec.fwd_rd_d12` and `exec.fwd_rs_d12` up to 80 and 74 s and vfd's
+  `drive.anodes_stable_while_lit_g16` up to 78 s of 300 s, and every other slow task
   measured under a fifth of its limit. Not every task was measured this way.
 
 Companion blocks:
