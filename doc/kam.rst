@@ -1926,10 +1926,11 @@ each an unbounded proof with ``abc pdr``.
   a clock without reset and are checked in every clock; the others outside reset.
   ``p_tag_owner`` also asks owner HOST for the host's write-back.
 * Three tasks also prove, in the same run, the lemmas their induction rests on, asserted
-  and never assumed: ``ready_clean_check`` at both WORDS that in CHECK the controller's failure flag equals
-  the checker flop (``l_check_failed``); ``commit_whole`` that the watched entry still
-  holds its last value unless the last edge wrote it (``l_commit_kept``, over a checker
-  flop) and that a commit's clock writes nothing but ``host_idx`` (``l_commit_one_write``).
+  and never assumed: ``ready_clean_check`` at both WORDS that in CHECK the controller's
+  failure flag equals the checker flop (``l_check_failed``); ``commit_whole`` that the
+  watched entry still holds its last value unless the last edge wrote it
+  (``l_commit_kept``, over a checker flop) and that a commit's clock writes nothing but
+  ``host_idx`` (``l_commit_one_write``).
 
 =========================== ============ ============
 property                    WORDS = 8    WORDS = 64
@@ -1949,7 +1950,8 @@ property                    WORDS = 8    WORDS = 64
 ``p_commit_whole`` at WORDS = 64 is not one of the tasks: there the solver blocks the
 committed and the watched entry one entry and bit pair at a time and did not finish in
 five minutes. At WORDS = 8 abc pdr still ends with about 3,300 clauses with the lemmas
-(about 5,000 without, one run each), most of them the property restated bit by bit, so
+(about 5,000 without, one run each); the invariant it found without them, dumped and
+decoded, is mostly the property restated per entry and bit, which no lemma removes, so
 this task stays the slowest. Two runs of ``make formal-kam FORMAL_JOBS=3`` on a shared
 eight-core machine: 19 of 19 PASS in 2 min 16 s and 2 min 41 s; wall-clock 134 and 160 s
 for ``p_commit_whole``, 14 and 16 s for ``p_ready_clean_check`` at WORDS = 64, 4 to 16 s
