@@ -1951,7 +1951,7 @@ property                    WORDS = 8    WORDS = 64
 committed and the watched entry one entry and bit pair at a time and did not finish in
 five minutes. At WORDS = 8 abc pdr still ends with about 3,300 clauses with the lemmas
 (about 5,000 without, one run each); the invariant it found without them, dumped and
-decoded, is mostly the property restated per entry and bit, which no lemma removes, so
+decoded, is mostly the property restated per entry and bit, so
 this task stays the slowest. Two runs of ``make formal-kam FORMAL_JOBS=3`` on a shared
 eight-core machine: 19 of 19 PASS in 2 min 16 s and 2 min 41 s; wall-clock 134 and 160 s
 for ``p_commit_whole``, 14 and 16 s for ``p_ready_clean_check`` at WORDS = 64, 4 to 16 s
