@@ -271,8 +271,8 @@ proof task and each mutant is one job. Test and mutant builds go through ccache 
 
 `.ci/run` runs the command above and ends with its wall time and an `N passed, N failed`
 line. Measured by `.ci/run` on a clean clone with an empty HOME on this 8-core machine,
-with nothing else running: 1,079 passed, 0 failed in 1,070 s at this revision (within the
-half-hour aim); earlier runs on the same terms took 535 to 913 s, and one with a layout
+with nothing else running: 1,079 passed, 0 failed in 1,070 s with the current checks (within
+the half-hour aim); earlier runs on the same terms took 535 to 913 s, and one with a layout
 routing beside it 740 s. Tools used:
 Verilator 5.052 (with `verilator_coverage`), Yosys with
 `read_slang`, SymbiYosys with abc pdr and smtbmc (bitwuzla), eqy, slang, Verible, g++,
@@ -310,9 +310,9 @@ pundit_calc:
 CI:
 
 - The CI command's wall time varies: 535 to 1,070 s on a quiet machine over the runs
-  recorded (the spread not investigated), 740 s with one layout routing, and 2,149 s was measured once with two layouts running
-  (load average 15 to 24), over the half-hour aim. The mutants and the slowest proofs
-  (kam's `commit_whole_w8`) set it.
+  recorded (the spread not investigated), 740 s with one layout routing, and 2,149 s
+  once with two layouts running (load average 15 to 24), over the half-hour aim. The
+  mutants and the slowest proofs (kam's `commit_whole_w8`) set it.
 - A proof's run time differs between runs of one model and grows with the load beside it:
   sby runs abc pdr with its anytime schedule (`pdr -l`). A task that passes its time limit
   fails `make formal` though no counterexample exists; drum's `done_once` did so once
